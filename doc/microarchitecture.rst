@@ -1,0 +1,229 @@
+Microarchitecture
+=================
+
+This guide describes the units inside ``cha_top`` and the signals between them.
+You need it if you change a unit. The behaviour seen at the ports is specified in
+the interface specification (``interface.rst``), which wins wherever the two differ.
+Types and sizes are in ``cha_pkg``. Every size there has a product value and a
+formal value, selected by the ``CHA_FORMAL_SIZE`` define.
+
+Naming
+------
+
+Signals between units are named ``source_destination_meaning``. Signals on the
+request pipeline end in the cycle in which they are valid (``_c2`` to ``_c6``,
+counted from the cycle in which the request is taken at the port). Other
+registered unit outputs end in ``_q``. Port arrays are indexed by port number:
+regions are ports 0 to ``NUM_REGIONS-1`` and the host is ``HOST_PORT``, the last.
+
+Every valid/ready pair below follows the usual rule: a transfer happens in a
+cycle with both high, and a valid, once high, stays high with its payload stable
+until the transfer. Signals described as pulses or vectors have no ready and are
+always taken.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Ingress
+     - ``cha_ingress``
+     - Port registers, region credit FIFOs and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses and data
+   * - Tracker
+     - ``cha_tracker``
+     - 64 entries (the last ``NUM_VICTIMS`` are victim trackers), the same-line CAM, per-line wait lists, lookup scheduling, per-entry state and action schedulers, walk transactions
+   * - Snoop filter
+     - ``cha_snoop_filter``
+     - Filter RAM with PLRU, the lookup pipeline, the decision table, forwarding, the victim buffer, the allocation FIFO, the clear after reset
+   * - Snoop engine
+     - ``cha_snoop_engine``
+     - Snoop and recall queues per port, collection of snoop and recall answers, per-tracker timeout timers
+   * - Memory interface
+     - ``cha_mem_if``
+     - AXI5 manager, read queue and hold queue, writeback buffer with merging and poison, issued-write table
+   * - Data buffer
+     - ``cha_data_buffer``
+     - 64 line slots in two RAM banks by beat, byte-valid and poison state, byte ranking
+   * - Response unit
+     - ``cha_response``
+     - Per-port response and data queues toward the requesters
+   * - Region control
+     - ``cha_region_ctrl``, ``cha_sf_walk``, ``cha_regs``, ``cha_error_log``
+     - Region state machines, the filter walk, APB4 registers, the error log and the interrupt
+
+The request pipeline
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Where
+     - Work
+   * - 0
+     - port
+     - the request is taken into the port register (host handshake) or the region FIFO
+   * - 1
+     - ingress
+     - gate, epoch, instance, window and opcode checks, round-robin among the five sources
+   * - 2
+     - tracker
+     - ``ing_trk_req_c2`` is allocated an entry and compared with every valid entry's line
+   * - 3
+     - filter
+     - ``trk_sf_lkp_c3`` is accepted and the filter set is read
+   * - 4
+     - filter
+     - tags of 16 ways and the victim buffer are compared
+   * - 5
+     - filter
+     - the decision table runs and the row is written back
+   * - 6
+     - tracker
+     - ``sf_trk_dec_c6`` (registered) starts the entry's actions; a memory read goes to the memory interface
+   * - 7
+     - memory interface
+     - AR is valid (empty read queue)
+
+A request that hits the CAM joins the tail of its line's wait list in cycle 2 and
+does not take a lookup slot. A lookup not accepted in cycle 3 (``sf_trk_lkp_ready_c3``
+low) stays pending in the tracker and is offered again.
+
+Ingress to tracker
+------------------
+
+``ing_trk_req_valid_c2``, ``ing_trk_req_c2`` (``cha_ing_req_t``) and ``trk_ing_req_ready_c2``.
+One checked request a cycle. ``error`` is ``ERR_NONE`` for a good request, otherwise
+the tracker allocates an entry that skips the lookup and answers with an error
+completion (or error data for a read) through the response unit. ``trk_ing_req_ready_c2``
+comes from a register, so it is high only when a general entry is free for a
+request that arrives in the same cycle.
+
+Inbound responses, ``ing_rsp_valid_q`` and ``ing_rsp_q`` (``cha_ing_rsp_t``), one a
+cycle, go to the tracker (``RSP_ACK``) and to the snoop engine (``RSP_SNP_ACK``,
+``RSP_SNP_ACK_DATA``). Both always accept. Each checks that the named tracker
+expects the response from that port and reports a protocol error otherwise.
+
+Inbound data beats are written to the data buffer by the ingress
+(``ing_dbuf_wr_valid_q``, ``ing_dbuf_wr_q``, ``dbuf_ing_wr_ready_q``). The ingress
+forwards a beat only if ``trk_ing_dat_expect[slot]`` with ``trk_ing_dat_port[slot]``
+(requester data after a data request) or ``snp_ing_dat_expect[slot]`` with
+``snp_ing_dat_port[slot]`` (snoop or recall data) names the sending port. Other
+beats are dropped and logged as unexpected data. The data buffer reports every
+inbound beat written on ``dbuf_in_beat_valid_q``, ``dbuf_in_beat_slot_q`` and
+``dbuf_in_beat_num_q``, which the tracker and the snoop engine count.
+
+Tracker and snoop filter
+------------------------
+
+``trk_sf_lkp_c3`` (``cha_lookup_t``) carries the tracker entry, its opcode and port,
+the line, and for ``LKP_WALK`` the region being walked. Only the head of a
+line's wait list looks up. The filter returns one decision per accepted lookup on
+``sf_trk_dec_valid_c6`` and ``sf_trk_dec_c6`` (``cha_decision_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning for the tracker entry
+   * - ``park``, ``park_slot``
+     - the line is in victim slot ``park_slot``; do nothing until that slot frees, then look up again
+   * - ``alloc_wait``
+     - a victim slot was needed and none was free; the filter has queued the entry and wakes it with ``sf_trk_wake_valid_q`` and ``sf_trk_wake_trk_q``, then it looks up again
+   * - ``snoop_host``
+     - send a snoop-invalidate to the host
+   * - ``recall``, ``recall_region``
+     - send a recall to that region
+   * - ``read_mem``
+     - read the line from memory now, in parallel with any snoop
+   * - ``data_request``
+     - once every snoop and recall is answered, send data-request-and-complete and wait for two data beats from the requester
+   * - ``send_data``, ``grant``
+     - once every snoop, recall and memory read is answered, send the slot's data to the requester with ``grant``
+   * - ``send_comp``, ``grant``
+     - send a completion with ``grant`` (``GRANT_NONE`` for evicts and stale writebacks)
+   * - ``write_mem``
+     - copy the slot to the writeback buffer before the end; the tracker also does so whenever a snoop or recall answer carried dirty data
+   * - ``wait_ack``
+     - wait for the requester's completion acknowledge
+   * - ``poison``
+     - the line was lost with a failed region; data sent or written is fully poisoned
+
+At most one of ``snoop_host`` and ``recall`` is set, because a line is never held by
+the host and a region at once. The filter row is updated at decision time.
+
+When a decision moves a valid entry out of the RAM, ``sf_trk_vic_valid_c6`` and
+``sf_trk_vic_c6`` (``cha_victim_rec_t``) start the victim tracker of that slot,
+tracker ``FIRST_VICTIM_TRK + slot``. It finds the line's decided transaction by a
+CAM search, waits for it to end, recalls the owner or snoops the host as the record
+says, writes dirty data to memory, and then frees the slot with
+``trk_sf_vic_free_valid_q`` and ``trk_sf_vic_free_slot_q``. The tracker wakes the
+entry parked on that slot. The filter checks in the decision stage that a slot it
+parks a request on is still valid and holds the line, including a free in the
+same cycle, and otherwise sends the request back with ``alloc_wait`` low and
+``park`` low and no actions, which the tracker treats as a replay.
+
+The walk reads a set with ``walk_sf_rd_valid``, ``walk_sf_rd_set`` and
+``sf_walk_rd_ready``, and gets the row on ``sf_walk_row_valid`` and ``sf_walk_row``
+(``cha_walk_row_t``). It takes at most every second lookup slot while a tracker
+lookup is waiting. It spawns one tracker transaction per owned line
+(``walk_trk_spawn_*``), which is an ordinary member of the line's wait list with
+opcode ``OP_WALK``. The tracker pulses ``trk_walk_spawn_done`` when one ends.
+
+Tracker and snoop engine
+------------------------
+
+``trk_snp_cmd_valid`` and ``trk_snp_cmd`` (``cha_snp_cmd_t``) queue a snoop-invalidate
+(host port) or recall (region port) for a tracker. ``snp_trk_port_ready[port]``
+says that port's queue has room. The engine collects the answer and, when the
+acknowledge and any data beats are in, pulses ``snp_trk_done[trk]`` with
+``snp_trk_dirty[trk]`` high if data came. ``snp_trk_lost[trk]`` pulses instead when the
+region failed before answering. The tracker drives ``trk_snp_wait_valid[trk]`` and
+``trk_snp_wait_region[trk]`` while the entry waits on a region for anything else
+(write data, acknowledge), and the engine runs the programmed timeout for every
+entry that waits on a region, expiring with ``snp_rcm_expire[region]``.
+
+Tracker, memory interface and data buffer
+-----------------------------------------
+
+``trk_mem_rd_*`` (``cha_mem_rd_t``) issue a read for a tracker, whose number is the
+ARID and the data buffer slot. The memory interface writes R beats into the slot
+through ``mem_dbuf_wr_*`` and pulses ``mem_trk_rd_done_*`` on the last beat, with
+``error`` set for an RRESP error. ``trk_mem_wr_*`` (``cha_mem_wr_t``) copy a slot into
+the writeback buffer: the memory interface reads both beats through
+``mem_dbuf_rd_*`` and pulses ``mem_trk_wr_done_*`` when the copy is complete, after
+which the slot may be reused. ``poison`` sets every poison bit of the line.
+
+``trk_dbuf_clear[slot]`` clears a slot's byte-valid and poison state when the entry
+is allocated. A slot's bytes are ranked: inbound data (snoop, recall and requester
+data) always writes its enabled bytes, memory data writes only bytes not yet
+valid. For poison, a write that is not poisoned clears a 64-bit word's poison bit
+only if it writes all eight bytes of the word, and otherwise the bits are ORed.
+
+Tracker and response unit
+-------------------------
+
+``trk_rsp_cmd_valid`` and ``trk_rsp_cmd`` (``cha_rsp_cmd_t``) queue one message a cycle
+for a port: a completion (``RSPK_COMP``), a data-request-and-complete
+(``RSPK_DATAREQ``) or the slot's line as two data beats (``RSPK_DATA``).
+``rsp_trk_port_ready[port]`` says the port's queues have room for one more command
+of any kind, so a blocked port never holds up another. The tracker counts the
+response as sent when the command is taken. An error command sends an error
+completion, or two beats of error data with every poison bit set, without reading
+the buffer.
+
+Region control
+--------------
+
+``rcm_state`` gives each region's state. The ingress accepts region input only in
+``REGION_ACTIVE`` and ``REGION_QUIESCING``, and returns credits only in
+``REGION_ACTIVE``; ``rcm_credit_refill`` pulses when a region is enabled, and the
+ingress then returns the full credit count. ``rcm_failed`` is high while a region
+is failed. A region's outbound queues present nothing while it is isolated or
+failed, and are emptied on failure. Idle and busy vectors from the ingress,
+tracker, snoop engine and response unit let the region controller decide when a
+quiescing region may be isolated.
