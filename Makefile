@@ -1,0 +1,64 @@
+# Cartmel-HA build, lint and test
+
+REPO := $(abspath .)
+BUILD ?= $(REPO)/build
+RTL_DIR ?= $(REPO)/rtl
+NPROC ?= $(shell nproc)
+TEST ?= host_basic
+SEED ?= 1
+SIM_OPTS ?=
+
+include $(REPO)/tools/flow.mk
+
+RTL_LIST := $(BUILD)/rtl.f
+TB_LIST := $(BUILD)/tb.f
+FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
+
+.PHONY: all lint test elab synth sim model formal mutants filelists clean
+
+all: lint test elab
+
+# Build file lists against RTL_DIR, so a copy of rtl/ can stand in for it
+filelists:
+	@mkdir -p $(BUILD)
+	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_top.f > $(RTL_LIST)
+	@{ cat $(RTL_LIST); sed 's#^dv/#$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f; } > $(TB_LIST)
+
+lint: filelists
+	@echo "lint: verilator, product size"
+	verilator --lint-only -Wall $(REPO)/rtl/lint/cha_lint.vlt -f $(RTL_LIST) --top-module cha_top
+	@echo "lint: verilator, formal size"
+	verilator --lint-only -Wall $(FORMAL_DEFINE) $(REPO)/rtl/lint/cha_lint.vlt -f $(RTL_LIST) --top-module cha_top
+	@echo "lint: slang, product size"
+	slang -q --top cha_top -f $(RTL_LIST)
+	@echo "lint: slang, formal size"
+	slang -q --top cha_top -DCHA_FORMAL_SIZE -f $(RTL_LIST)
+
+test: filelists
+	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
+
+sim: filelists
+	@mkdir -p $(BUILD)/sim/$(TEST)_$(SEED)
+	cd $(BUILD)/sim/$(TEST)_$(SEED) && $(call SIM_RUN,$(TB_LIST),$(SEED),$(TEST),$(SIM_OPTS))
+
+elab: filelists
+	@echo "elab: latches, loops, undriven and multiply driven nets"
+	$(call ELAB_RUN,$(RTL_LIST))
+
+synth: filelists
+	@mkdir -p $(BUILD)/syn
+	@echo "synth: cha_top at 333 MHz, slow corner"
+	$(call SYNTH_RUN,$(RTL_LIST),$(REPO)/syn/cha_top.sdc,$(BUILD)/syn/cha_top.v,$(BUILD)/syn/synth.log)
+	@bash $(REPO)/syn/report.sh $(BUILD)/syn/synth.log
+
+model:
+	@bash $(REPO)/model/run.sh $(BUILD)/model
+
+formal: filelists
+	@bash $(REPO)/formal/run.sh $(BUILD)/formal
+
+mutants: filelists
+	@bash $(REPO)/dv/mutants/run.sh $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

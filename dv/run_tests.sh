@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Run the regression list: one line a test, "name seed [known-issue]"
+set -u
+list=$1
+repo=$(cd "$(dirname "$0")/.." && pwd)
+build=${BUILD:-$repo/build}
+jobs=${JOBS:-$(nproc)}
+results=$build/results
+rm -rf "$results"
+mkdir -p "$results"
+
+# Run one test and record its verdict
+run_one() {
+  local name=$1 seed=$2 known=$3
+  local log=$results/${name}_${seed}.log
+  if make -s -C "$repo" sim TEST="$name" SEED="$seed" > "$log" 2>&1 \
+      && grep -q "^TEST $name PASSED" "$log"; then
+    echo "PASS $name $seed $known" > "$results/${name}_${seed}.verdict"
+    echo "PASS  $name seed $seed"
+  else
+    echo "FAIL $name $seed $known" > "$results/${name}_${seed}.verdict"
+    echo "FAIL  $name seed $seed${known:+ (known issue)}: see $log"
+    grep -m 5 -E "FAILED|Error|error" "$log" | sed 's/^/      /'
+  fi
+}
+export -f run_one
+export repo results
+
+echo "Running $(grep -cvE '^\s*(#|$)' "$list") tests on $jobs jobs"
+grep -vE '^\s*(#|$)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${2:-}"'
+
+passed=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^PASS")
+failed=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^FAIL .* [0-9]* $")
+known=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^FAIL .* known-issue$")
+total=$(grep -cvE '^\s*(#|$)' "$list")
+ran=$(ls "$results"/*.verdict 2>/dev/null | wc -l)
+if [ "$ran" -ne "$total" ]; then
+  echo "error: $total tests listed but $ran verdicts written"
+  failed=$((failed + total - ran))
+fi
+if [ "$total" -eq 0 ]; then
+  echo "error: no tests listed"
+  failed=1
+fi
+echo "known issues: $known listed tests failed as recorded in the known-issues list"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
