@@ -138,17 +138,19 @@ package cha_pkg;
     logic [ADDR_W-1:0] addr;
   } cha_snp_t;
 
-  // Outbound: id is the requester's transaction ID. Inbound: id is the tracker number.
+  // The requester's transaction ID goes out only; every message carries the tracker number
   typedef struct packed {
     cha_rsp_op_e opcode;
-    logic [TXN_ID_W-1:0] id;
+    logic [TXN_ID_W-1:0] txn_id;
+    logic [TXN_ID_W-1:0] trk_id;
     cha_grant_e grant;
     logic error;
     cha_epoch_t epoch;
   } cha_rsp_t;
 
   typedef struct packed {
-    logic [TXN_ID_W-1:0] id;
+    logic [TXN_ID_W-1:0] txn_id;
+    logic [TXN_ID_W-1:0] trk_id;
     logic [BEAT_W-1:0] beat;
     cha_grant_e grant;
     logic error;

@@ -510,6 +510,7 @@ module cha_top
   cha_sf_walk u_sf_walk (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .instance_id_i           (instance_id_i),
     .rcm_walk_join_i         (rcm_walk_join),
     .rcm_walk_scrub_i        (rcm_walk_scrub),
     .reg_walk_limit_i        (reg_walk_limit),
