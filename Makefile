@@ -21,8 +21,8 @@ all: lint test elab
 # Build file lists against RTL_DIR, so a copy of rtl/ can stand in for it
 filelists:
 	@mkdir -p $(BUILD)
-	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_top.f > $(RTL_LIST)
-	@{ cat $(RTL_LIST); sed 's#^dv/#$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f; } > $(TB_LIST)
+	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_top.f > $(RTL_LIST).$$$$ && mv -f $(RTL_LIST).$$$$ $(RTL_LIST)
+	@{ cat $(RTL_LIST); sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f; } > $(TB_LIST).$$$$ && mv -f $(TB_LIST).$$$$ $(TB_LIST)
 
 lint: filelists
 	@echo "lint: verilator, product size"

@@ -526,6 +526,25 @@ module cha_top
     .walk_rcm_done_o         (walk_rcm_done)
   );
 
+  // Error records by source
+  logic         [NUM_ERR_SRC-1:0] err_valid;
+  cha_err_rec_t [NUM_ERR_SRC-1:0] err_rec;
+
+  always_comb begin
+    err_valid = '0;
+    err_rec = '0;
+    err_valid[ERR_SRC_INGRESS] = ing_err_valid;
+    err_rec[ERR_SRC_INGRESS] = ing_err;
+    err_valid[ERR_SRC_TRACKER] = trk_err_valid;
+    err_rec[ERR_SRC_TRACKER] = trk_err;
+    err_valid[ERR_SRC_SNOOP] = snp_err_valid;
+    err_rec[ERR_SRC_SNOOP] = snp_err;
+    err_valid[ERR_SRC_MEM] = mem_err_valid;
+    err_rec[ERR_SRC_MEM] = mem_err;
+    err_valid[ERR_SRC_REGION] = (rcm_fail_pulse != '0);
+    err_rec[ERR_SRC_REGION] = region_fail_record(rcm_fail_pulse);
+  end
+
   cha_regs u_regs (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -552,8 +571,8 @@ module cha_top
     .ing_reg_stale_drop_i    (ing_reg_stale_drop),
     .ing_reg_isolated_drop_i (ing_reg_isolated_drop),
     .mem_reg_error_i         (mem_reg_error),
-    .err_valid_i             ({rcm_fail_pulse != '0, mem_err_valid, snp_err_valid, trk_err_valid, ing_err_valid}),
-    .err_rec_i               ({region_fail_record(rcm_fail_pulse), mem_err, snp_err, trk_err, ing_err})
+    .err_valid_i             (err_valid),
+    .err_rec_i               (err_rec)
   );
 
   // Timeout record for the error log
