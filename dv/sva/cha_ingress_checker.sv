@@ -1,0 +1,163 @@
+// Ingress checker
+
+module cha_ingress_checker
+  import cha_pkg::*;
+(
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic              [ INSTANCE_W-1:0]               instance_id_i,
+    // Only the region requests are checked here
+    // verilator lint_off UNUSEDSIGNAL
+    input logic              [  NUM_PORTS-1:0]               port_req_valid_i,
+    input cha_req_t          [  NUM_PORTS-1:0]               port_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                              host_req_ready_o,
+    input logic              [NUM_REGIONS-1:0]               region_credit_o,
+    input logic              [  NUM_PORTS-1:0]               port_rsp_ready_o,
+    input logic              [  NUM_PORTS-1:0]               port_dat_ready_o,
+    input cha_region_state_e [NUM_REGIONS-1:0]               rcm_ing_state_i,
+    input cha_epoch_t        [NUM_REGIONS-1:0]               rcm_ing_epoch_i,
+    input logic              [NUM_REGIONS-1:0]               rcm_ing_credit_refill_i,
+    input logic                                              sf_ing_init_done_i,
+    input logic              [NUM_REGIONS-1:0]               ing_rcm_idle_o,
+    input logic                                              ing_trk_req_valid_c2_o,
+    input cha_ing_req_t                                      ing_trk_req_c2_o,
+    input logic                                              trk_ing_req_ready_c2_i,
+    input logic                                              ing_rsp_valid_q_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input cha_ing_rsp_t                                      ing_rsp_q_o,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                              ing_dbuf_wr_valid_q_o,
+    input cha_dbuf_wr_t                                      ing_dbuf_wr_q_o,
+    input logic                                              dbuf_ing_wr_ready_q_i,
+    input logic                                              ing_err_valid_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input cha_err_rec_t                                      ing_err_o,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic              [  NUM_PORTS-1:0]               src_pop,
+    input logic              [            1:0]               host_count,
+    input logic              [NUM_REGIONS-1:0]               region_fifo_push,
+    input logic              [NUM_REGIONS-1:0]               region_fifo_overflow,
+    input logic              [NUM_REGIONS-1:0][CREDIT_W-1:0] region_fifo_count
+);
+
+  // Stage c2 handshake
+  a_req_c2_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_req_valid_c2_o && !trk_ing_req_ready_c2_i |=>
+      ing_trk_req_valid_c2_o && $stable(
+      ing_trk_req_c2_o
+  ));
+
+  a_req_c2_instance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_req_valid_c2_o && (ing_trk_req_c2_o.error == ERR_NONE) |->
+      (ing_trk_req_c2_o.line[INSTANCE_W-1:0] == instance_id_i));
+
+  a_req_c2_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_req_valid_c2_o |-> (ing_trk_req_c2_o.port < cha_port_t'(NUM_PORTS)));
+
+  // Data buffer write handshake
+  a_dbuf_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_dbuf_wr_valid_q_o && !dbuf_ing_wr_ready_q_i |=>
+      ing_dbuf_wr_valid_q_o && $stable(
+      ing_dbuf_wr_q_o
+  ));
+
+  // Host register takes a request whenever it has room
+  a_host_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_ing_init_done_i |-> (host_req_ready_o == (host_count != 2'd2)));
+
+  // One source taken a cycle
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(src_pop));
+
+  // Nothing accepted during the filter clear
+  a_init_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !sf_ing_init_done_i |->
+      !host_req_ready_o && (port_rsp_ready_o == '0) && (port_dat_ready_o == '0)
+      && (region_credit_o == '0) && (region_fifo_push == '0));
+
+  // Error records carry a code
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_err_valid_o |-> (ing_err_o.code != ERR_NONE) && (ing_err_o.port < cha_port_t'(NUM_PORTS)));
+
+  // Responses name a tracker that exists
+  a_rsp_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_rsp_valid_q_o |-> (ing_rsp_q_o.port < cha_port_t'(NUM_PORTS)));
+
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+    int credits_held;
+    int credits_base;
+    cha_epoch_t epoch_q;
+
+    // Model the credits held by a well-behaved region, zeroed when its epoch changes
+    assign credits_base = (rcm_ing_epoch_i[region] != epoch_q) ? 0 : credits_held;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credits_held <= 0;
+        epoch_q <= '0;
+      end else begin
+        credits_held <= credits_base + int'(region_credit_o[region])
+            - int'(port_req_valid_i[region] && (credits_base > 0));
+        epoch_q <= rcm_ing_epoch_i[region];
+      end
+    end
+
+    a_no_fifo_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) !region_fifo_overflow[region]);
+
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (credits_base + int'(region_fifo_count[region])) <= int'(REGION_CREDITS));
+
+    a_credit_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      region_credit_o[region] |-> (rcm_ing_state_i[region] == REGION_ACTIVE));
+
+    a_push_gate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      region_fifo_push[region] |->
+        ((rcm_ing_state_i[region] == REGION_ACTIVE)
+        || (rcm_ing_state_i[region] == REGION_QUIESCING))
+        && (port_req_i[region].epoch == rcm_ing_epoch_i[region]));
+
+    a_no_pop_failed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_pop[region] |-> (rcm_ing_state_i[region] != REGION_FAILED));
+
+    a_idle_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ing_rcm_idle_o[region] |-> (region_fifo_count[region] == '0));
+
+    a_no_ready_isolated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rcm_ing_state_i[region] == REGION_ISOLATED) |-> !region_credit_o[region]);
+
+    c_refill :
+    cover property (@(posedge clk) disable iff (!rst_n) rcm_ing_credit_refill_i[region]);
+
+    c_fifo_full :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      region_fifo_count[region] == CREDIT_W'(REGION_CREDITS));
+  end
+
+  // Full rate toward the tracker
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (ing_trk_req_valid_c2_o && trk_ing_req_ready_c2_i) [* 4]);
+
+  c_data_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ing_err_valid_o && (ing_err_o.code == ERR_UNEXP_DATA));
+
+endmodule
+
+bind cha_ingress cha_ingress_checker u_cha_ingress_checker (.*);

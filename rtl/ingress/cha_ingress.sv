@@ -1,0 +1,508 @@
+// Ingress arbiter
+
+module cha_ingress
+  import cha_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic              [  INSTANCE_W-1:0]      instance_id_i,
+    input  logic              [   NUM_PORTS-1:0]      port_req_valid_i,
+    input  cha_req_t          [   NUM_PORTS-1:0]      port_req_i,
+    output logic                                      host_req_ready_o,
+    output logic              [ NUM_REGIONS-1:0]      region_credit_o,
+    input  logic              [   NUM_PORTS-1:0]      port_rsp_valid_i,
+    output logic              [   NUM_PORTS-1:0]      port_rsp_ready_o,
+    input  cha_rsp_t          [   NUM_PORTS-1:0]      port_rsp_i,
+    input  logic              [   NUM_PORTS-1:0]      port_dat_valid_i,
+    output logic              [   NUM_PORTS-1:0]      port_dat_ready_o,
+    input  cha_dat_t          [   NUM_PORTS-1:0]      port_dat_i,
+    input  cha_region_state_e [ NUM_REGIONS-1:0]      rcm_ing_state_i,
+    input  cha_epoch_t        [ NUM_REGIONS-1:0]      rcm_ing_epoch_i,
+    input  cha_window_t       [ NUM_REGIONS-1:0][1:0] rcm_ing_window_i,
+    input  logic              [ NUM_REGIONS-1:0]      rcm_ing_credit_refill_i,
+    input  logic                                      sf_ing_init_done_i,
+    output logic              [ NUM_REGIONS-1:0]      ing_rcm_idle_o,
+    output logic              [ NUM_REGIONS-1:0]      ing_reg_stale_drop_o,
+    output logic              [ NUM_REGIONS-1:0]      ing_reg_isolated_drop_o,
+    output logic                                      ing_trk_req_valid_c2_o,
+    output cha_ing_req_t                              ing_trk_req_c2_o,
+    input  logic                                      trk_ing_req_ready_c2_i,
+    output logic                                      ing_rsp_valid_q_o,
+    output cha_ing_rsp_t                              ing_rsp_q_o,
+    output logic                                      ing_dbuf_wr_valid_q_o,
+    output cha_dbuf_wr_t                              ing_dbuf_wr_q_o,
+    input  logic                                      dbuf_ing_wr_ready_q_i,
+    input  logic              [NUM_TRACKERS-1:0]      trk_ing_dat_expect_i,
+    input  cha_port_t         [NUM_TRACKERS-1:0]      trk_ing_dat_port_i,
+    input  logic              [NUM_TRACKERS-1:0]      snp_ing_dat_expect_i,
+    input  cha_port_t         [NUM_TRACKERS-1:0]      snp_ing_dat_port_i,
+    output logic                                      ing_err_valid_o,
+    output cha_err_rec_t                              ing_err_o
+);
+
+  localparam int unsigned HOST_FIFO_DEPTH = 2;
+  localparam int unsigned HOST_COUNT_W = $clog2(HOST_FIFO_DEPTH + 1);
+  // One error slot per port, and one for the request checks
+  localparam int unsigned ERR_SLOTS = NUM_PORTS + 1;
+  localparam int unsigned CHECK_SLOT = NUM_PORTS;
+  localparam int unsigned ERR_SLOT_W = $clog2(ERR_SLOTS);
+
+  // Request sources
+  logic         [   NUM_PORTS-1:0]               src_valid;
+  cha_req_t     [   NUM_PORTS-1:0]               src_req;
+  cha_err_e     [   NUM_PORTS-1:0]               src_error;
+  logic         [   NUM_PORTS-1:0]               src_pop;
+  logic                                          host_push_ready;
+  // The bound checker reads the host FIFO count and the region push and overflow flags
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [HOST_COUNT_W-1:0]               host_count;
+  logic         [ NUM_REGIONS-1:0]               region_fifo_push;
+  logic         [ NUM_REGIONS-1:0]               region_fifo_overflow;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Region ports
+  logic         [ NUM_REGIONS-1:0]               region_req_stale_drop;
+  logic         [ NUM_REGIONS-1:0]               region_req_isolated_drop;
+  logic         [ NUM_REGIONS-1:0][CREDIT_W-1:0] region_fifo_count;
+  logic         [ NUM_REGIONS-1:0]               region_gate_open;
+
+  // Request arbitration and stage c2
+  logic         [   NUM_PORTS-1:0]               req_gnt;
+  logic         [      PORT_W-1:0]               req_gnt_idx;
+  logic                                          req_gnt_valid;
+  logic                                          req_load;
+  logic                                          req_valid_c2_q;
+  cha_ing_req_t                                  req_c2_q;
+  cha_ing_req_t                                  req_c2_d;
+  // The epoch of the winner is not needed after the gate
+  // verilator lint_off UNUSEDSIGNAL
+  cha_req_t                                      req_win;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Response holding registers and output
+  logic         [   NUM_PORTS-1:0]               rsp_hold_valid_q;
+  cha_rsp_t     [   NUM_PORTS-1:0]               rsp_hold_q;
+  logic         [   NUM_PORTS-1:0]               rsp_hold_pop;
+  logic         [   NUM_PORTS-1:0]               rsp_take;
+  logic         [   NUM_PORTS-1:0]               rsp_stale_drop;
+  logic         [   NUM_PORTS-1:0]               rsp_isolated_drop;
+  logic         [   NUM_PORTS-1:0]               rsp_range_drop;
+  logic         [   NUM_PORTS-1:0]               rsp_candidate;
+  logic         [   NUM_PORTS-1:0]               rsp_gnt;
+  logic         [      PORT_W-1:0]               rsp_gnt_idx;
+  logic                                          rsp_gnt_valid;
+  logic                                          rsp_valid_q;
+  cha_ing_rsp_t                                  rsp_q;
+
+  // Data holding registers and output
+  logic         [   NUM_PORTS-1:0]               dat_hold_valid_q;
+  cha_dat_t     [   NUM_PORTS-1:0]               dat_hold_q;
+  logic         [   NUM_PORTS-1:0]               dat_hold_pop;
+  logic         [   NUM_PORTS-1:0]               dat_take;
+  logic         [   NUM_PORTS-1:0]               dat_stale_drop;
+  logic         [   NUM_PORTS-1:0]               dat_isolated_drop;
+  logic         [   NUM_PORTS-1:0]               dat_unexpected_drop;
+  logic         [   NUM_PORTS-1:0]               dat_expected;
+  logic         [   NUM_PORTS-1:0]               dat_candidate;
+  logic         [   NUM_PORTS-1:0]               dat_gnt;
+  logic         [      PORT_W-1:0]               dat_gnt_idx;
+  logic                                          dat_gnt_valid;
+  logic                                          dat_load;
+  logic                                          dat_valid_q;
+  cha_dbuf_wr_t                                  dat_q;
+
+  // Error slots
+  logic         [   ERR_SLOTS-1:0]               err_event;
+  cha_err_rec_t [   ERR_SLOTS-1:0]               err_event_rec;
+  logic         [   ERR_SLOTS-1:0]               err_slot_valid_q;
+  cha_err_rec_t [   ERR_SLOTS-1:0]               err_slot_q;
+  logic         [   ERR_SLOTS-1:0]               err_gnt;
+  logic         [  ERR_SLOT_W-1:0]               err_gnt_idx;
+  logic                                          err_gnt_valid;
+  logic                                          err_valid_q;
+  cha_err_rec_t                                  err_q;
+
+  // Request check, applied to the head of each source
+  function automatic logic line_in_window(cha_line_t line, cha_window_t window);
+    return window.enable && (line >= window.base) && (line <= window.limit);
+  endfunction
+
+  function automatic cha_err_e check_request(cha_opcode_e request_opcode, cha_line_t line,
+                                             logic is_host, logic [INSTANCE_W-1:0] instance_id,
+                                             cha_window_t [1:0] windows);
+    logic [3:0] opcode;
+    logic opcode_ok;
+    opcode = request_opcode;
+    if (is_host) begin
+      opcode_ok = (opcode >= OP_READ_SHARED) && (opcode <= OP_EVICT);
+    end else begin
+      opcode_ok = (opcode >= OP_WRITEBACK) && (opcode <= OP_WRITE_PARTIAL);
+    end
+    if (line[INSTANCE_W-1:0] != instance_id) return ERR_INSTANCE;
+    if (!opcode_ok) return ERR_OPCODE;
+    if (!is_host && !line_in_window(line, windows[0]) && !line_in_window(line, windows[1])) begin
+      return ERR_WINDOW;
+    end
+    return ERR_NONE;
+  endfunction
+
+  function automatic cha_err_rec_t make_record(
+      cha_err_e code, cha_port_t port, logic [ADDR_W-1:0] addr, logic [TXN_ID_W-1:0] txn_id);
+    cha_err_rec_t record;
+    record.code   = code;
+    record.port   = port;
+    record.addr   = addr;
+    record.txn_id = txn_id;
+    return record;
+  endfunction
+
+  // Host request register
+  cha_fifo #(
+      .T    (cha_req_t),
+      .DEPTH(HOST_FIFO_DEPTH)
+  ) u_host_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush_i     (1'b0),
+      .push_valid_i(port_req_valid_i[HOST_PORT] && sf_ing_init_done_i),
+      .push_ready_o(host_push_ready),
+      .push_data_i (port_req_i[HOST_PORT]),
+      .pop_valid_o (src_valid[HOST_PORT]),
+      .pop_ready_i (src_pop[HOST_PORT]),
+      .pop_data_o  (src_req[HOST_PORT]),
+      .count_o     (host_count)
+  );
+
+  assign host_req_ready_o = host_push_ready && sf_ing_init_done_i;
+
+  // Region request ports
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+    assign region_gate_open[region] = sf_ing_init_done_i
+        && ((rcm_ing_state_i[region] == REGION_ACTIVE)
+        || (rcm_ing_state_i[region] == REGION_QUIESCING));
+
+    cha_ingress_region_port u_region_port (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .init_done_i        (sf_ing_init_done_i),
+        .state_i            (rcm_ing_state_i[region]),
+        .epoch_i            (rcm_ing_epoch_i[region]),
+        .credit_refill_i    (rcm_ing_credit_refill_i[region]),
+        .req_valid_i        (port_req_valid_i[region]),
+        .req_i              (port_req_i[region]),
+        .req_stale_drop_o   (region_req_stale_drop[region]),
+        .req_isolated_drop_o(region_req_isolated_drop[region]),
+        .head_valid_o       (src_valid[region]),
+        .head_o             (src_req[region]),
+        .head_pop_i         (src_pop[region]),
+        .credit_o           (region_credit_o[region]),
+        .rsp_stale_drop_i   (rsp_stale_drop[region]),
+        .rsp_isolated_drop_i(rsp_isolated_drop[region]),
+        .dat_stale_drop_i   (dat_stale_drop[region]),
+        .dat_isolated_drop_i(dat_isolated_drop[region]),
+        .stale_drop_o       (ing_reg_stale_drop_o[region]),
+        .isolated_drop_o    (ing_reg_isolated_drop_o[region]),
+        .fifo_push_o        (region_fifo_push[region]),
+        .fifo_overflow_o    (region_fifo_overflow[region]),
+        .fifo_count_o       (region_fifo_count[region])
+    );
+
+    assign src_error[region] = check_request(
+        src_req[region].opcode,
+        src_req[region].addr[ADDR_W-1:OFFSET_W],
+        1'b0,
+        instance_id_i,
+        rcm_ing_window_i[region]
+    );
+
+    // Region idle: nothing of it in the FIFO or stage c2
+    assign ing_rcm_idle_o[region] = (region_fifo_count[region] == '0)
+        && !(req_valid_c2_q && (req_c2_q.port == cha_port_t'(region)));
+  end
+
+  assign src_error[HOST_PORT] = check_request(
+      src_req[HOST_PORT].opcode, src_req[HOST_PORT].addr[ADDR_W-1:OFFSET_W], 1'b1, instance_id_i, '0
+  );
+
+  // Arbitrate the five request sources
+  assign req_load = req_gnt_valid && (!req_valid_c2_q || trk_ing_req_ready_c2_i);
+  assign src_pop = req_load ? req_gnt : '0;
+
+  cha_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_req_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (src_valid),
+      .advance_i  (req_load),
+      .gnt_o      (req_gnt),
+      .gnt_idx_o  (req_gnt_idx),
+      .gnt_valid_o(req_gnt_valid)
+  );
+
+  always_comb begin
+    req_win = src_req[req_gnt_idx];
+    req_c2_d.port = cha_port_t'(req_gnt_idx);
+    req_c2_d.opcode = req_win.opcode;
+    req_c2_d.txn_id = req_win.txn_id;
+    req_c2_d.line = req_win.addr[ADDR_W-1:OFFSET_W];
+    req_c2_d.error = src_error[req_gnt_idx];
+  end
+
+  // Stage c2 register toward the tracker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_c2_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_c2_q <= 1'b1;
+    end else if (trk_ing_req_ready_c2_i) begin
+      req_valid_c2_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_load) req_c2_q <= req_c2_d;
+  end
+
+  assign ing_trk_req_valid_c2_o = req_valid_c2_q;
+  assign ing_trk_req_c2_o = req_c2_q;
+
+  // Gate and range-check each held response
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rsp_port
+    if (port < NUM_REGIONS) begin : g_region
+      assign rsp_isolated_drop[port] = rsp_hold_valid_q[port] && !region_gate_open[port];
+      assign rsp_stale_drop[port] = rsp_hold_valid_q[port] && region_gate_open[port]
+          && (rsp_hold_q[port].epoch != rcm_ing_epoch_i[port]);
+    end else begin : g_host
+      assign rsp_isolated_drop[port] = 1'b0;
+      assign rsp_stale_drop[port] = 1'b0;
+    end
+
+    assign rsp_range_drop[port] = rsp_hold_valid_q[port] && !rsp_isolated_drop[port]
+        && !rsp_stale_drop[port] && (rsp_hold_q[port].trk_id >= TXN_ID_W'(NUM_TRACKERS));
+    assign rsp_candidate[port] = rsp_hold_valid_q[port] && !rsp_isolated_drop[port]
+        && !rsp_stale_drop[port] && !rsp_range_drop[port];
+    assign rsp_hold_pop[port] = rsp_gnt[port] || rsp_isolated_drop[port] || rsp_stale_drop[port]
+        || rsp_range_drop[port];
+    assign port_rsp_ready_o[port] = sf_ing_init_done_i
+        && (!rsp_hold_valid_q[port] || rsp_hold_pop[port]);
+    assign rsp_take[port] = port_rsp_valid_i[port] && port_rsp_ready_o[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rsp_hold_valid_q[port] <= 1'b0;
+      end else if (rsp_take[port] || rsp_hold_pop[port]) begin
+        rsp_hold_valid_q[port] <= rsp_take[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rsp_take[port]) rsp_hold_q[port] <= port_rsp_i[port];
+    end
+  end
+
+  // Arbitrate responses, one a cycle, which the tracker and snoop engine always take
+  cha_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_rsp_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (rsp_candidate),
+      .advance_i  (rsp_gnt_valid),
+      .gnt_o      (rsp_gnt),
+      .gnt_idx_o  (rsp_gnt_idx),
+      .gnt_valid_o(rsp_gnt_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_gnt_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_gnt_valid) begin
+      rsp_q.port <= cha_port_t'(rsp_gnt_idx);
+      rsp_q.opcode <= rsp_hold_q[rsp_gnt_idx].opcode;
+      rsp_q.trk <= rsp_hold_q[rsp_gnt_idx].trk_id[TRK_W-1:0];
+    end
+  end
+
+  assign ing_rsp_valid_q_o = rsp_valid_q;
+  assign ing_rsp_q_o = rsp_q;
+
+  // Gate and check each held data beat
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_dat_port
+    cha_trk_t slot;
+    logic slot_in_range;
+
+    assign slot = dat_hold_q[port].trk_id[TRK_W-1:0];
+    assign slot_in_range = (dat_hold_q[port].trk_id < TXN_ID_W'(NUM_TRACKERS));
+    assign dat_expected[port] = slot_in_range
+        && ((trk_ing_dat_expect_i[slot] && (trk_ing_dat_port_i[slot] == cha_port_t'(port)))
+        || (snp_ing_dat_expect_i[slot] && (snp_ing_dat_port_i[slot] == cha_port_t'(port))));
+
+    if (port < NUM_REGIONS) begin : g_region
+      assign dat_isolated_drop[port] = dat_hold_valid_q[port] && !region_gate_open[port];
+      assign dat_stale_drop[port] = dat_hold_valid_q[port] && region_gate_open[port]
+          && (dat_hold_q[port].epoch != rcm_ing_epoch_i[port]);
+    end else begin : g_host
+      assign dat_isolated_drop[port] = 1'b0;
+      assign dat_stale_drop[port] = 1'b0;
+    end
+
+    assign dat_unexpected_drop[port] = dat_hold_valid_q[port] && !dat_isolated_drop[port]
+        && !dat_stale_drop[port] && !dat_expected[port];
+    assign dat_candidate[port] = dat_hold_valid_q[port] && !dat_isolated_drop[port]
+        && !dat_stale_drop[port] && dat_expected[port];
+    assign dat_hold_pop[port] = dat_gnt[port] || dat_isolated_drop[port] || dat_stale_drop[port]
+        || dat_unexpected_drop[port];
+    assign port_dat_ready_o[port] = sf_ing_init_done_i
+        && (!dat_hold_valid_q[port] || dat_hold_pop[port]);
+    assign dat_take[port] = port_dat_valid_i[port] && port_dat_ready_o[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dat_hold_valid_q[port] <= 1'b0;
+      end else if (dat_take[port] || dat_hold_pop[port]) begin
+        dat_hold_valid_q[port] <= dat_take[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (dat_take[port]) dat_hold_q[port] <= port_dat_i[port];
+    end
+  end
+
+  // Arbitrate data beats into the data buffer write register
+  assign dat_load = dat_gnt_valid && (!dat_valid_q || dbuf_ing_wr_ready_q_i);
+
+  cha_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_dat_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (dat_candidate & {NUM_PORTS{!dat_valid_q || dbuf_ing_wr_ready_q_i}}),
+      .advance_i  (dat_load),
+      .gnt_o      (dat_gnt),
+      .gnt_idx_o  (dat_gnt_idx),
+      .gnt_valid_o(dat_gnt_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_valid_q <= 1'b0;
+    end else if (dat_load) begin
+      dat_valid_q <= 1'b1;
+    end else if (dbuf_ing_wr_ready_q_i) begin
+      dat_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_load) begin
+      dat_q.slot <= dat_hold_q[dat_gnt_idx].trk_id[TRK_W-1:0];
+      dat_q.beat <= dat_hold_q[dat_gnt_idx].beat;
+      dat_q.byte_en <= dat_hold_q[dat_gnt_idx].byte_en;
+      dat_q.poison <= dat_hold_q[dat_gnt_idx].poison;
+      dat_q.data <= dat_hold_q[dat_gnt_idx].data;
+    end
+  end
+
+  assign ing_dbuf_wr_valid_q_o = dat_valid_q;
+  assign ing_dbuf_wr_q_o = dat_q;
+
+  // Collect error events, requests before responses and data
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      err_event[port] = 1'b0;
+      err_event_rec[port] = '0;
+      if (port < NUM_REGIONS && region_req_stale_drop[port]) begin
+        err_event[port] = 1'b1;
+        err_event_rec[port] = make_record(ERR_STALE_EPOCH, cha_port_t'(port), port_req_i[port].addr,
+                                          port_req_i[port].txn_id);
+      end else if (port < NUM_REGIONS && region_req_isolated_drop[port]) begin
+        err_event[port] = 1'b1;
+        err_event_rec[port] = make_record(ERR_ISOLATED, cha_port_t'(port), port_req_i[port].addr,
+                                          port_req_i[port].txn_id);
+      end else if (rsp_stale_drop[port] || dat_stale_drop[port]) begin
+        err_event[port] = 1'b1;
+        err_event_rec[port] = make_record(
+          ERR_STALE_EPOCH,
+          cha_port_t'(port),
+          '0,
+          rsp_stale_drop[port] ? rsp_hold_q[port].trk_id : dat_hold_q[port].trk_id
+        );
+      end else if (rsp_isolated_drop[port] || dat_isolated_drop[port]) begin
+        err_event[port] = 1'b1;
+        err_event_rec[port] = make_record(
+          ERR_ISOLATED,
+          cha_port_t'(port),
+          '0,
+          rsp_isolated_drop[port] ? rsp_hold_q[port].trk_id : dat_hold_q[port].trk_id
+        );
+      end else if (rsp_range_drop[port]) begin
+        err_event[port] = 1'b1;
+        err_event_rec[port] =
+            make_record(ERR_UNEXP_RSP, cha_port_t'(port), '0, rsp_hold_q[port].trk_id);
+      end else if (dat_unexpected_drop[port]) begin
+        err_event[port] = 1'b1;
+        err_event_rec[port] =
+            make_record(ERR_UNEXP_DATA, cha_port_t'(port), '0, dat_hold_q[port].trk_id);
+      end
+    end
+    err_event[CHECK_SLOT] = req_load && (req_c2_d.error != ERR_NONE);
+    err_event_rec[CHECK_SLOT] =
+        make_record(req_c2_d.error, req_gnt_idx, req_win.addr, req_win.txn_id);
+  end
+
+  // Hold each slot until the arbiter sends it to the log
+  // A slot that is still full drops a new event from the log, while the drop counters still
+  // count it, so that a flood on one port cannot stall the ports.
+  for (genvar slot = 0; slot < ERR_SLOTS; slot++) begin : g_err_slot
+    logic slot_free;
+    assign slot_free = !err_slot_valid_q[slot] || err_gnt[slot];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_slot_valid_q[slot] <= 1'b0;
+      end else if (err_event[slot] || err_gnt[slot]) begin
+        err_slot_valid_q[slot] <= err_event[slot] || !slot_free;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (err_event[slot] && slot_free) err_slot_q[slot] <= err_event_rec[slot];
+    end
+  end
+
+  cha_rr_arb #(
+      .N(ERR_SLOTS)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (err_slot_valid_q),
+      .advance_i  (err_gnt_valid),
+      .gnt_o      (err_gnt),
+      .gnt_idx_o  (err_gnt_idx),
+      .gnt_valid_o(err_gnt_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= err_gnt_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_gnt_valid) err_q <= err_slot_q[err_gnt_idx];
+  end
+
+  assign ing_err_valid_o = err_valid_q;
+  assign ing_err_o = err_q;
+
+endmodule
