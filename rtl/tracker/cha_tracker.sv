@@ -1,0 +1,801 @@
+// Cartmel-HA transaction tracker
+
+module cha_tracker
+  import cha_pkg::*;
+  import cha_tracker_pkg::*;
+(
+  input  logic                                clk,
+  input  logic                                rst_n,
+
+  // Requests from the ingress
+  input  logic                                ing_trk_req_valid_c2_i,
+  input  cha_ing_req_t                        ing_trk_req_c2_i,
+  output logic                                trk_ing_req_ready_c2_o,
+  input  logic                                ing_trk_rsp_valid_q_i,
+  input  cha_ing_rsp_t                        ing_trk_rsp_q_i,
+  output logic        [NUM_TRACKERS-1:0]      trk_ing_dat_expect_o,
+  output cha_port_t   [NUM_TRACKERS-1:0]      trk_ing_dat_port_o,
+
+  // Data buffer
+  input  logic                                dbuf_trk_beat_valid_q_i,
+  input  cha_trk_t                            dbuf_trk_beat_slot_q_i,
+  input  logic        [BEAT_W-1:0]            dbuf_trk_beat_num_q_i,
+  output logic        [NUM_TRACKERS-1:0]      trk_dbuf_clear_o,
+
+  // Snoop filter
+  output logic                                trk_sf_lkp_valid_c3_o,
+  output cha_lookup_t                         trk_sf_lkp_c3_o,
+  input  logic                                sf_trk_lkp_ready_c3_i,
+  input  logic                                sf_trk_dec_valid_c6_i,
+  input  cha_decision_t                       sf_trk_dec_c6_i,
+  input  logic                                sf_trk_vic_valid_c6_i,
+  input  cha_victim_rec_t                     sf_trk_vic_c6_i,
+  input  logic                                sf_trk_wake_valid_q_i,
+  input  cha_trk_t                            sf_trk_wake_trk_q_i,
+  output logic                                trk_sf_vic_free_valid_q_o,
+  output cha_victim_t                         trk_sf_vic_free_slot_q_o,
+
+  // Snoop engine
+  output logic                                trk_snp_cmd_valid_o,
+  output cha_snp_cmd_t                        trk_snp_cmd_o,
+  input  logic        [NUM_PORTS-1:0]         snp_trk_port_ready_i,
+  input  logic        [NUM_TRACKERS-1:0]      snp_trk_done_i,
+  input  logic        [NUM_TRACKERS-1:0]      snp_trk_dirty_i,
+  input  logic        [NUM_TRACKERS-1:0]      snp_trk_lost_i,
+  output logic        [NUM_TRACKERS-1:0]      trk_snp_wait_valid_o,
+  output cha_region_t [NUM_TRACKERS-1:0]      trk_snp_wait_region_o,
+
+  // Memory interface
+  output logic                                trk_mem_rd_valid_o,
+  output cha_mem_rd_t                         trk_mem_rd_o,
+  input  logic                                mem_trk_rd_ready_i,
+  input  logic                                mem_trk_rd_done_valid_i,
+  input  cha_mem_rd_done_t                    mem_trk_rd_done_i,
+  output logic                                trk_mem_wr_valid_o,
+  output cha_mem_wr_t                         trk_mem_wr_o,
+  input  logic                                mem_trk_wr_ready_i,
+  input  logic                                mem_trk_wr_done_valid_i,
+  input  cha_trk_t                            mem_trk_wr_done_slot_i,
+
+  // Response unit
+  output logic                                trk_rsp_cmd_valid_o,
+  output cha_rsp_cmd_t                        trk_rsp_cmd_o,
+  input  logic        [NUM_PORTS-1:0]         rsp_trk_port_ready_i,
+
+  // Walk
+  input  logic                                walk_trk_spawn_valid_i,
+  input  cha_spawn_t                          walk_trk_spawn_i,
+  output logic                                trk_walk_spawn_ready_o,
+  output logic                                trk_walk_spawn_done_o,
+
+  // Region control and error log
+  input  logic        [NUM_REGIONS-1:0]       rcm_trk_failed_i,
+  output logic        [NUM_REGIONS-1:0]       trk_rcm_busy_o,
+  output logic                                trk_err_valid_o,
+  output cha_err_rec_t                        trk_err_o
+);
+
+  localparam int unsigned GENERAL_IDX_W = (NUM_GENERAL > 1) ? $clog2(NUM_GENERAL) : 1;
+
+  // Entry state
+  cha_trk_entry_t [NUM_TRACKERS-1:0] entry_q;
+  logic           [NUM_TRACKERS-1:0] valid_vec;
+  logic           [NUM_TRACKERS-1:0] done_vec;
+  logic           [NUM_TRACKERS-1:0] walk_vec;
+  logic           [NUM_GENERAL-1:0]  lookup_pend_vec;
+  logic           [NUM_TRACKERS-1:0] data_wait_vec;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      valid_vec[entry] = entry_q[entry].valid;
+      done_vec[entry] = entry_q[entry].done;
+      walk_vec[entry] = entry_q[entry].walk;
+      data_wait_vec[entry] = entry_q[entry].data_wait;
+    end
+    for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
+      lookup_pend_vec[entry] = entry_q[entry].lookup_pend;
+    end
+  end
+
+  // Request record
+  cha_line_t   [NUM_TRACKERS-1:0] line_q;
+  cha_port_t   [NUM_TRACKERS-1:0] port_q;
+  cha_opcode_e [NUM_TRACKERS-1:0] opcode_q;
+  logic        [NUM_TRACKERS-1:0][TXN_ID_W-1:0] txn_id_q;
+  cha_region_t [NUM_TRACKERS-1:0] walk_region_q;
+
+  // Port status
+  logic [NUM_PORTS-1:0] port_failed;
+  logic [NUM_PORTS-1:0] port_is_region;
+  logic [NUM_PORTS-1:0] snoop_port_ok;
+  logic [NUM_PORTS-1:0] response_port_ok;
+
+  assign port_is_region = {1'b0, {NUM_REGIONS{1'b1}}};
+  assign port_failed = {1'b0, rcm_trk_failed_i};
+
+  assign snoop_port_ok = snp_trk_port_ready_i & ~port_failed;
+  assign response_port_ok = rsp_trk_port_ready_i & ~port_failed;
+
+  // Region number of a region port; callers check the port is a region
+  function automatic cha_region_t port_region(cha_port_t port);
+    logic unused_port_msb;
+    unused_port_msb = ^port;
+    return port[REGION_W-1:0];
+  endfunction
+
+  function automatic cha_trk_t first_set(logic [NUM_TRACKERS-1:0] vector);
+    cha_trk_t index;
+    index = '0;
+    for (int entry = NUM_TRACKERS - 1; entry >= 0; entry--) begin
+      if (vector[entry]) index = cha_trk_t'(entry);
+    end
+    return index;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Allocation and insertion
+  // ---------------------------------------------------------------------------
+
+  logic                    alloc_ok_q;
+  cha_trk_t                alloc_idx_q;
+  logic                    walk_turn_q;
+  logic                    ing_fire;
+  logic                    walk_fire;
+  logic                    insert_fire;
+  logic                    insert_error;
+  logic                    insert_listed;
+  cha_line_t               insert_line;
+  cha_port_t               insert_port;
+  cha_opcode_e             insert_opcode;
+  logic [TXN_ID_W-1:0]     insert_txn_id;
+  cha_region_t             insert_region;
+  logic [NUM_TRACKERS-1:0] insert_onehot;
+  logic [NUM_TRACKERS-1:0] cam_match;
+  logic                    cam_hit;
+  logic                    insert_lookup;
+  logic [NUM_TRACKERS-1:0] general_mask;
+  logic [NUM_TRACKERS-1:0] free_next;
+
+  assign trk_ing_req_ready_c2_o = alloc_ok_q && !walk_turn_q;
+  assign trk_walk_spawn_ready_o = alloc_ok_q && walk_turn_q;
+  assign ing_fire = ing_trk_req_valid_c2_i && trk_ing_req_ready_c2_o;
+  assign walk_fire = walk_trk_spawn_valid_i && trk_walk_spawn_ready_o;
+  assign insert_fire = ing_fire || walk_fire;
+  assign insert_error = ing_fire && (ing_trk_req_c2_i.error != ERR_NONE);
+  assign insert_listed = insert_fire && !insert_error;
+
+  // Select the inserted record by the registered turn
+  always_comb begin
+    if (walk_turn_q) begin
+      insert_line = walk_trk_spawn_i.line;
+      insert_port = region_port(walk_trk_spawn_i.region);
+      insert_opcode = OP_WALK;
+      insert_txn_id = '0;
+      insert_region = walk_trk_spawn_i.region;
+    end else begin
+      insert_line = ing_trk_req_c2_i.line;
+      insert_port = ing_trk_req_c2_i.port;
+      insert_opcode = ing_trk_req_c2_i.opcode;
+      insert_txn_id = ing_trk_req_c2_i.txn_id;
+      insert_region = '0;
+    end
+  end
+
+  always_comb begin
+    general_mask = '0;
+    general_mask[NUM_GENERAL-1:0] = '1;
+  end
+
+  assign insert_onehot = insert_fire ? (NUM_TRACKERS'(1) << alloc_idx_q) : '0;
+
+  // Find the tail of the line's wait list. An ending tail is left out, so the
+  // insertion becomes the head instead of waiting on an entry that never wakes it.
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      cam_match[entry] = general_mask[entry] && entry_q[entry].valid && entry_q[entry].listed &&
+                         entry_q[entry].tail && !entry_q[entry].done && (line_q[entry] == insert_line);
+    end
+  end
+
+  assign cam_hit = insert_listed && (cam_match != '0);
+  assign insert_lookup = insert_listed && (cam_match == '0);
+
+  // Pick the next free general entry, counting this cycle's allocation and ends
+  assign free_next = general_mask & ((~valid_vec & ~insert_onehot) | done_vec);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ok_q <= 1'b1;
+      alloc_idx_q <= '0;
+      walk_turn_q <= 1'b0;
+    end else begin
+      alloc_ok_q <= (free_next != '0);
+      alloc_idx_q <= first_set(free_next);
+      walk_turn_q <= walk_trk_spawn_valid_i && !walk_fire;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim allocation and search
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_TRACKERS-1:0] victim_alloc;
+  cha_port_t               victim_port;
+  logic                    search_valid_q;
+  cha_victim_t             search_slot_q;
+  cha_line_t               search_line_q;
+  logic [NUM_TRACKERS-1:0] search_match;
+  logic                    search_found;
+  cha_trk_t                search_idx;
+  logic [NUM_TRACKERS-1:0] victim_release;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      victim_alloc[entry] = (entry >= FIRST_VICTIM_TRK) && sf_trk_vic_valid_c6_i &&
+                            (FIRST_VICTIM_TRK + 32'(sf_trk_vic_c6_i.slot) == entry);
+    end
+  end
+
+  assign victim_port = sf_trk_vic_c6_i.host_present ? cha_port_t'(HOST_PORT) :
+                                                      region_port(sf_trk_vic_c6_i.owner);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid_q <= 1'b0;
+      search_slot_q <= '0;
+    end else begin
+      search_valid_q <= sf_trk_vic_valid_c6_i;
+      if (sf_trk_vic_valid_c6_i) begin
+        search_slot_q <= sf_trk_vic_c6_i.slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sf_trk_vic_valid_c6_i) begin
+      search_line_q <= sf_trk_vic_c6_i.line;
+    end
+  end
+
+  // Find the decided transaction on the victim line, one cycle after the record
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      search_match[entry] = search_valid_q && general_mask[entry] && entry_q[entry].valid &&
+                            entry_q[entry].listed && entry_q[entry].decided && !entry_q[entry].done &&
+                            (line_q[entry] == search_line_q);
+    end
+  end
+
+  assign search_found = (search_match != '0);
+  assign search_idx = first_set(search_match);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      victim_release[entry] = entry_q[entry].victim_wait && done_vec[entry_q[entry].victim_wait_idx];
+    end
+  end
+
+  // Record fields
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      if (insert_onehot[entry]) begin
+        line_q[entry] <= insert_line;
+        port_q[entry] <= insert_port;
+        opcode_q[entry] <= insert_opcode;
+        txn_id_q[entry] <= insert_txn_id;
+        walk_region_q[entry] <= insert_region;
+      end else if ((entry >= FIRST_VICTIM_TRK) && sf_trk_vic_valid_c6_i &&
+                   (FIRST_VICTIM_TRK + 32'(sf_trk_vic_c6_i.slot) == entry)) begin
+        line_q[entry] <= sf_trk_vic_c6_i.line;
+        port_q[entry] <= victim_port;
+        opcode_q[entry] <= OP_NONE;
+        txn_id_q[entry] <= '0;
+        walk_region_q[entry] <= sf_trk_vic_c6_i.owner;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup scheduling
+  // ---------------------------------------------------------------------------
+
+  logic                    lookup_valid_q;
+  cha_lookup_t             lookup_q;
+  logic                    lookup_room;
+  logic [NUM_GENERAL-1:0]  lookup_gnt;
+  logic [GENERAL_IDX_W-1:0] lookup_gnt_idx;
+  logic                    lookup_gnt_valid;
+  logic                    lookup_load_pend;
+  logic                    lookup_load_new;
+  logic [NUM_TRACKERS-1:0] lookup_load;
+  cha_trk_t                lookup_pick;
+
+  assign lookup_room = !lookup_valid_q || sf_trk_lkp_ready_c3_i;
+  assign lookup_load_pend = lookup_room && lookup_gnt_valid;
+  assign lookup_load_new = lookup_room && !lookup_gnt_valid && insert_lookup;
+  assign lookup_pick = cha_trk_t'(lookup_gnt_idx);
+
+  cha_rr_arb #(
+    .N(NUM_GENERAL)
+  ) u_lookup_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (lookup_pend_vec[NUM_GENERAL-1:0]),
+    .advance_i  (lookup_room),
+    .gnt_o      (lookup_gnt),
+    .gnt_idx_o  (lookup_gnt_idx),
+    .gnt_valid_o(lookup_gnt_valid)
+  );
+
+  always_comb begin
+    lookup_load = '0;
+    if (lookup_load_pend) lookup_load[NUM_GENERAL-1:0] = lookup_gnt;
+    if (lookup_load_new) lookup_load = insert_onehot;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+    end else if (lookup_room) begin
+      lookup_valid_q <= lookup_load_pend || lookup_load_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_load_pend) begin
+      lookup_q.trk <= lookup_pick;
+      lookup_q.kind <= entry_q[lookup_pick].walk ? LKP_WALK :
+                       entry_q[lookup_pick].replay ? LKP_REPLAY : LKP_NEW;
+      lookup_q.opcode <= opcode_q[lookup_pick];
+      lookup_q.port <= port_q[lookup_pick];
+      lookup_q.walk_region <= walk_region_q[lookup_pick];
+      lookup_q.line <= line_q[lookup_pick];
+    end else if (lookup_load_new) begin
+      lookup_q.trk <= alloc_idx_q;
+      lookup_q.kind <= walk_fire ? LKP_WALK : LKP_NEW;
+      lookup_q.opcode <= insert_opcode;
+      lookup_q.port <= insert_port;
+      lookup_q.walk_region <= insert_region;
+      lookup_q.line <= insert_line;
+    end
+  end
+
+  assign trk_sf_lkp_valid_c3_o = lookup_valid_q;
+  assign trk_sf_lkp_c3_o = lookup_q;
+
+  // ---------------------------------------------------------------------------
+  // Decisions and wakes
+  // ---------------------------------------------------------------------------
+
+  cha_decision_t           decision;
+  logic [NUM_TRACKERS-1:0] decision_hit;
+  logic [NUM_TRACKERS-1:0] wake_hit;
+  logic                    victim_free_valid_q;
+  cha_victim_t             victim_free_slot_q;
+
+  assign decision = sf_trk_dec_c6_i;
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      decision_hit[entry] = sf_trk_dec_valid_c6_i && (decision.trk == cha_trk_t'(entry));
+      wake_hit[entry] = sf_trk_wake_valid_q_i && (sf_trk_wake_trk_q_i == cha_trk_t'(entry));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Action schedulers
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_TRACKERS-1:0] snoops_done;
+  logic [NUM_TRACKERS-1:0] reads_done;
+  logic [NUM_TRACKERS-1:0] response_ready;
+  logic [NUM_TRACKERS-1:0] snoop_req;
+  logic [NUM_TRACKERS-1:0] write_req;
+  logic [NUM_TRACKERS-1:0] ack_armed;
+
+  cha_snp_cmd_t [NUM_TRACKERS-1:0] snoop_payload;
+  cha_mem_wr_t  [NUM_TRACKERS-1:0] write_payload;
+  cha_mem_rd_t  [NUM_GENERAL-1:0]  read_payload;
+  cha_rsp_cmd_t [NUM_GENERAL-1:0]  response_payload;
+  logic         [NUM_GENERAL-1:0]  read_req;
+  logic         [NUM_GENERAL-1:0]  response_req;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      snoops_done[entry] = !entry_q[entry].snoop_pend && !entry_q[entry].snoop_out;
+      reads_done[entry] = !entry_q[entry].read_pend && !entry_q[entry].read_out;
+      response_ready[entry] = entry_q[entry].valid && (entry_q[entry].decided || entry_q[entry].error) &&
+                              snoops_done[entry] &&
+                              (entry_q[entry].datareq_pend ||
+                               ((entry_q[entry].data_pend || entry_q[entry].comp_pend) && reads_done[entry]));
+      ack_armed[entry] = entry_q[entry].ack_wait && !entry_q[entry].datareq_pend && !entry_q[entry].data_pend &&
+                         !entry_q[entry].comp_pend;
+      snoop_req[entry] = entry_q[entry].valid && entry_q[entry].snoop_pend &&
+                         snoop_port_ok[entry_q[entry].snoop_port];
+      write_req[entry] = entry_q[entry].valid && entry_q[entry].decided && entry_q[entry].write_pend &&
+                         snoops_done[entry] && reads_done[entry] && !entry_q[entry].datareq_pend &&
+                         !entry_q[entry].data_wait;
+
+      snoop_payload[entry].trk = cha_trk_t'(entry);
+      snoop_payload[entry].port = entry_q[entry].snoop_port;
+      snoop_payload[entry].line = line_q[entry];
+      write_payload[entry].slot = cha_trk_t'(entry);
+      write_payload[entry].line = line_q[entry];
+      write_payload[entry].poison = entry_q[entry].poison;
+    end
+
+    for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
+      read_req[entry] = entry_q[entry].valid && entry_q[entry].read_pend;
+      response_req[entry] = response_ready[entry] && response_port_ok[port_q[entry]];
+
+      read_payload[entry].trk = cha_trk_t'(entry);
+      read_payload[entry].line = line_q[entry];
+      response_payload[entry].port = port_q[entry];
+      response_payload[entry].kind = entry_q[entry].datareq_pend ? RSPK_DATAREQ :
+                                     entry_q[entry].data_pend ? RSPK_DATA : RSPK_COMP;
+      response_payload[entry].txn_id = txn_id_q[entry];
+      response_payload[entry].grant = entry_q[entry].error ? GRANT_NONE : entry_q[entry].grant;
+      response_payload[entry].error = entry_q[entry].error;
+      response_payload[entry].poison = entry_q[entry].poison || entry_q[entry].error;
+      response_payload[entry].slot = cha_trk_t'(entry);
+    end
+  end
+
+  // Snoops and recalls
+  logic                    snoop_take;
+  logic [NUM_TRACKERS-1:0] snoop_load_unused;
+  logic                    snoop_inject_unused;
+
+  cha_tracker_issue #(
+    .N   (NUM_TRACKERS),
+    .T   (cha_snp_cmd_t),
+    .HOLD(1'b0)
+  ) u_snoop_issue (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_i         (snoop_req),
+    .payload_i     (snoop_payload),
+    .inject_valid_i(1'b0),
+    .inject_i      ('0),
+    .inject_taken_o(snoop_inject_unused),
+    .load_o        (snoop_load_unused),
+    .ready_i       (snoop_port_ok[trk_snp_cmd_o.port]),
+    .valid_o       (trk_snp_cmd_valid_o),
+    .data_o        (trk_snp_cmd_o),
+    .take_o        (snoop_take)
+  );
+
+  // Memory reads, with the decision presented directly when the queue is empty
+  logic                   read_inject_valid;
+  cha_mem_rd_t            read_inject;
+  logic                   read_inject_taken;
+  logic [NUM_GENERAL-1:0] read_load;
+  logic                   read_take_unused;
+  logic [NUM_TRACKERS-1:0] read_load_all;
+
+  assign read_inject_valid = sf_trk_dec_valid_c6_i && decision.read_mem &&
+                             !decision.park && !decision.alloc_wait;
+  assign read_inject.trk = decision.trk;
+  assign read_inject.line = line_q[decision.trk];
+
+  // A read error poisons the slot in the memory interface, so only the number is used here
+  logic                    unused_read_error;
+  logic [NUM_TRACKERS-1:0] read_done;
+
+  assign unused_read_error = mem_trk_rd_done_i.error;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      read_done[entry] = mem_trk_rd_done_valid_i && (mem_trk_rd_done_i.trk == cha_trk_t'(entry));
+    end
+  end
+
+  always_comb begin
+    read_load_all = '0;
+    read_load_all[NUM_GENERAL-1:0] = read_load;
+  end
+
+  cha_tracker_issue #(
+    .N   (NUM_GENERAL),
+    .T   (cha_mem_rd_t),
+    .HOLD(1'b1)
+  ) u_read_issue (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_i         (read_req),
+    .payload_i     (read_payload),
+    .inject_valid_i(read_inject_valid),
+    .inject_i      (read_inject),
+    .inject_taken_o(read_inject_taken),
+    .load_o        (read_load),
+    .ready_i       (mem_trk_rd_ready_i),
+    .valid_o       (trk_mem_rd_valid_o),
+    .data_o        (trk_mem_rd_o),
+    .take_o        (read_take_unused)
+  );
+
+  // Memory writes
+  logic [NUM_TRACKERS-1:0] write_load;
+  logic                    write_take_unused;
+  logic                    write_inject_unused;
+
+  cha_tracker_issue #(
+    .N   (NUM_TRACKERS),
+    .T   (cha_mem_wr_t),
+    .HOLD(1'b1)
+  ) u_write_issue (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_i         (write_req),
+    .payload_i     (write_payload),
+    .inject_valid_i(1'b0),
+    .inject_i      ('0),
+    .inject_taken_o(write_inject_unused),
+    .load_o        (write_load),
+    .ready_i       (mem_trk_wr_ready_i),
+    .valid_o       (trk_mem_wr_valid_o),
+    .data_o        (trk_mem_wr_o),
+    .take_o        (write_take_unused)
+  );
+
+  // Responses
+  logic                   response_take;
+  logic [NUM_GENERAL-1:0] response_load_unused;
+  logic                   response_inject_unused;
+
+  cha_tracker_issue #(
+    .N   (NUM_GENERAL),
+    .T   (cha_rsp_cmd_t),
+    .HOLD(1'b0)
+  ) u_response_issue (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req_i         (response_req),
+    .payload_i     (response_payload),
+    .inject_valid_i(1'b0),
+    .inject_i      ('0),
+    .inject_taken_o(response_inject_unused),
+    .load_o        (response_load_unused),
+    .ready_i       (response_port_ok[trk_rsp_cmd_o.port]),
+    .valid_o       (trk_rsp_cmd_valid_o),
+    .data_o        (trk_rsp_cmd_o),
+    .take_o        (response_take)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Acknowledges
+  // ---------------------------------------------------------------------------
+
+  logic                    rsp_is_snoop;
+  logic                    ack_ok;
+  logic [NUM_TRACKERS-1:0] ack_hit;
+  logic                    err_valid_q;
+  cha_err_rec_t            err_q;
+
+  assign rsp_is_snoop = (ing_trk_rsp_q_i.opcode == RSP_SNP_ACK) ||
+                        (ing_trk_rsp_q_i.opcode == RSP_SNP_ACK_DATA);
+  assign ack_ok = ing_trk_rsp_valid_q_i && (ing_trk_rsp_q_i.opcode == RSP_ACK) &&
+                  entry_q[ing_trk_rsp_q_i.trk].valid && ack_armed[ing_trk_rsp_q_i.trk] &&
+                  !entry_q[ing_trk_rsp_q_i.trk].orphan &&
+                  (port_q[ing_trk_rsp_q_i.trk] == ing_trk_rsp_q_i.port);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      ack_hit[entry] = ack_ok && (ing_trk_rsp_q_i.trk == cha_trk_t'(entry));
+    end
+  end
+
+  // Log a requester response that no entry expects
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+    end else begin
+      err_valid_q <= ing_trk_rsp_valid_q_i && !rsp_is_snoop && !ack_ok;
+      if (ing_trk_rsp_valid_q_i && !rsp_is_snoop && !ack_ok) begin
+        err_q.code <= ERR_UNEXP_RSP;
+        err_q.port <= ing_trk_rsp_q_i.port;
+        err_q.addr <= entry_q[ing_trk_rsp_q_i.trk].valid ? line_addr(line_q[ing_trk_rsp_q_i.trk]) : '0;
+        err_q.txn_id <= TXN_ID_W'(ing_trk_rsp_q_i.trk);
+      end
+    end
+  end
+
+  assign trk_err_valid_o = err_valid_q;
+  assign trk_err_o = err_q;
+
+  // ---------------------------------------------------------------------------
+  // End of a transaction
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_TRACKERS-1:0] end_ready;
+  logic [NUM_TRACKERS-1:0] end_grant;
+  logic [NUM_GENERAL-1:0]  walk_end_gnt;
+  logic [GENERAL_IDX_W-1:0] walk_end_idx_unused;
+  logic                    walk_end_valid;
+  logic [NUM_VICTIMS-1:0]  victim_end_gnt;
+  logic [VICTIM_W-1:0]     victim_end_idx;
+  logic                    victim_end_valid;
+  logic                    walk_done_q;
+  logic [NUM_TRACKERS-1:0] list_wake;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      end_ready[entry] = entry_q[entry].valid && !entry_q[entry].done &&
+                         (entry_q[entry].decided || entry_q[entry].error) && snoops_done[entry] &&
+                         reads_done[entry] && !entry_q[entry].datareq_pend && !entry_q[entry].data_pend &&
+                         !entry_q[entry].comp_pend && !entry_q[entry].data_wait && !entry_q[entry].write_pend &&
+                         !entry_q[entry].write_out && !entry_q[entry].ack_wait && !entry_q[entry].lookup_busy &&
+                         !entry_q[entry].victim_search && !entry_q[entry].victim_wait;
+    end
+  end
+
+  // One walk end and one victim end a cycle, because each reports on a single pulse
+  cha_rr_arb #(
+    .N(NUM_GENERAL)
+  ) u_walk_end_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (end_ready[NUM_GENERAL-1:0] & walk_vec[NUM_GENERAL-1:0]),
+    .advance_i  (1'b1),
+    .gnt_o      (walk_end_gnt),
+    .gnt_idx_o  (walk_end_idx_unused),
+    .gnt_valid_o(walk_end_valid)
+  );
+
+  cha_rr_arb #(
+    .N(NUM_VICTIMS)
+  ) u_victim_end_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK]),
+    .advance_i  (1'b1),
+    .gnt_o      (victim_end_gnt),
+    .gnt_idx_o  (victim_end_idx),
+    .gnt_valid_o(victim_end_valid)
+  );
+
+  always_comb begin
+    end_grant = end_ready & general_mask & ~walk_vec;
+    end_grant[NUM_GENERAL-1:0] = end_grant[NUM_GENERAL-1:0] | walk_end_gnt;
+    end_grant[NUM_TRACKERS-1:FIRST_VICTIM_TRK] = victim_end_gnt;
+  end
+
+  // Wake the successor of every entry that ends
+  always_comb begin
+    list_wake = '0;
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      if (entry_q[entry].done && entry_q[entry].listed && !entry_q[entry].tail) begin
+        list_wake[entry_q[entry].next] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_done_q <= 1'b0;
+      victim_free_valid_q <= 1'b0;
+      victim_free_slot_q <= '0;
+    end else begin
+      walk_done_q <= walk_end_valid;
+      victim_free_valid_q <= victim_end_valid;
+      if (victim_end_valid) begin
+        victim_free_slot_q <= cha_victim_t'(victim_end_idx);
+      end
+    end
+  end
+
+  assign trk_walk_spawn_done_o = walk_done_q;
+  assign trk_sf_vic_free_valid_q_o = victim_free_valid_q;
+  assign trk_sf_vic_free_slot_q_o = victim_free_slot_q;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+
+  for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_entry
+    cha_tracker_entry #(
+      .GENERAL(entry < NUM_GENERAL)
+    ) u_entry (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .insert_i             (insert_onehot[entry]),
+      .insert_error_i       (insert_error),
+      .insert_walk_i        (walk_fire),
+      .insert_wait_i        (cam_hit),
+      .insert_lookup_i      (insert_lookup && !lookup_load_new),
+      .insert_lookup_busy_i (lookup_load_new),
+      .insert_opcode_i      (insert_opcode),
+      .append_i             (cam_hit && cam_match[entry]),
+      .append_next_i        (alloc_idx_q),
+      .victim_alloc_i       (victim_alloc[entry]),
+      .victim_snoop_i       (sf_trk_vic_c6_i.host_present || sf_trk_vic_c6_i.owner_valid),
+      .victim_port_i        (victim_port),
+      .search_done_i        (search_valid_q && (FIRST_VICTIM_TRK + 32'(search_slot_q) == entry)),
+      .search_found_i       (search_found),
+      .search_idx_i         (search_idx),
+      .victim_release_i     (victim_release[entry]),
+      .lookup_load_i        (lookup_load[entry] && !insert_onehot[entry]),
+      .list_wake_i          (list_wake[entry]),
+      .wake_i               (wake_hit[entry]),
+      .free_valid_i         (victim_free_valid_q),
+      .free_slot_i          (victim_free_slot_q),
+      .decision_i           (decision_hit[entry]),
+      .decision_rec_i       (decision),
+      .read_inject_taken_i  (read_inject_taken),
+      .snoop_take_i         (snoop_take && (trk_snp_cmd_o.trk == cha_trk_t'(entry))),
+      .snoop_done_i         (snp_trk_done_i[entry]),
+      .snoop_dirty_i        (snp_trk_dirty_i[entry]),
+      .snoop_lost_i         (snp_trk_lost_i[entry]),
+      .read_load_i          (read_load_all[entry]),
+      .read_done_i          (read_done[entry]),
+      .response_take_i      (response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
+      .response_kind_i      (trk_rsp_cmd_o.kind),
+      .beat_i               (dbuf_trk_beat_valid_q_i && (dbuf_trk_beat_slot_q_i == cha_trk_t'(entry))),
+      .beat_num_i           (dbuf_trk_beat_num_q_i),
+      .write_load_i         (write_load[entry]),
+      .write_done_i         (mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))),
+      .ack_i                (ack_hit[entry]),
+      .requester_failed_i   (port_failed[port_q[entry]]),
+      .snoop_target_failed_i(port_failed[entry_q[entry].snoop_port]),
+      .end_i                (end_grant[entry]),
+      .entry_o              (entry_q[entry])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data buffer, snoop engine and region status
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_TRACKERS-1:0] clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= insert_onehot | victim_alloc;
+    end
+  end
+
+  assign trk_dbuf_clear_o = clear_q;
+  assign trk_ing_dat_expect_o = data_wait_vec;
+  assign trk_ing_dat_port_o = port_q;
+
+  // Waits on a requester region: write data, the acknowledge, or a blocked response
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      trk_snp_wait_valid_o[entry] = entry_q[entry].valid && (entry < NUM_GENERAL) && !entry_q[entry].walk &&
+                                    port_is_region[port_q[entry]] && !entry_q[entry].orphan &&
+                                    (entry_q[entry].data_wait || ack_armed[entry] ||
+                                     (response_ready[entry] &&
+                                      !rsp_trk_port_ready_i[port_q[entry]]));
+      trk_snp_wait_region_o[entry] = port_region(port_q[entry]);
+    end
+  end
+
+  // Region busy: a request from it, a snoop or recall to it, or a victim naming it
+  always_comb begin
+    trk_rcm_busy_o = '0;
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      if (entry_q[entry].valid && (entry < NUM_GENERAL) && !entry_q[entry].walk && !entry_q[entry].orphan &&
+          port_is_region[port_q[entry]]) begin
+        trk_rcm_busy_o[port_region(port_q[entry])] = 1'b1;
+      end
+      if (entry_q[entry].valid && (entry_q[entry].snoop_pend || entry_q[entry].snoop_out ||
+                             ((entry >= FIRST_VICTIM_TRK) && !entry_q[entry].decided &&
+                              entry_q[entry].victim_snoop)) &&
+          port_is_region[entry_q[entry].snoop_port]) begin
+        trk_rcm_busy_o[port_region(entry_q[entry].snoop_port)] = 1'b1;
+      end
+    end
+    if (ing_trk_req_valid_c2_i && port_is_region[ing_trk_req_c2_i.port]) begin
+      trk_rcm_busy_o[port_region(ing_trk_req_c2_i.port)] = 1'b1;
+    end
+    if (sf_trk_dec_valid_c6_i && decision.recall) begin
+      trk_rcm_busy_o[decision.recall_region] = 1'b1;
+    end
+    if (sf_trk_vic_valid_c6_i && sf_trk_vic_c6_i.owner_valid && !sf_trk_vic_c6_i.host_present) begin
+      trk_rcm_busy_o[sf_trk_vic_c6_i.owner] = 1'b1;
+    end
+  end
+
+endmodule

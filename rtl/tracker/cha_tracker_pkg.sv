@@ -1,0 +1,47 @@
+// Tracker entry types
+
+package cha_tracker_pkg;
+
+  import cha_pkg::*;
+
+  // State of one tracker entry
+  typedef struct packed {
+    logic             valid;
+    logic             error;
+    logic             walk;
+    logic             listed;
+    logic             tail;
+    logic             waiting;
+    logic             lookup_pend;
+    logic             lookup_busy;
+    logic             replay;
+    logic             parked;
+    logic             alloc_wait;
+    logic             early_wake;
+    logic             decided;
+    logic             snoop_pend;
+    logic             snoop_out;
+    logic             read_pend;
+    logic             read_out;
+    logic             datareq_pend;
+    logic             data_pend;
+    logic             comp_pend;
+    logic             data_wait;
+    logic             write_pend;
+    logic             write_out;
+    logic             ack_wait;
+    logic             poison;
+    logic             orphan;
+    logic             done;
+    logic             victim_search;
+    logic             victim_wait;
+    logic             victim_snoop;
+    cha_trk_t         next;
+    cha_victim_t      park_slot;
+    cha_port_t        snoop_port;
+    cha_grant_e       grant;
+    logic [BEATS-1:0] beats;
+    cha_trk_t         victim_wait_idx;
+  } cha_trk_entry_t;
+
+endpackage
