@@ -1,0 +1,287 @@
+// Snoop and recall engine
+
+module cha_snoop_engine
+  import cha_pkg::*;
+(
+  input  logic                                 clk,
+  input  logic                                 rst_n,
+  input  logic                                 trk_snp_cmd_valid_i,
+  input  cha_snp_cmd_t                         trk_snp_cmd_i,
+  output logic              [   NUM_PORTS-1:0] snp_trk_port_ready_o,
+  output logic              [   NUM_PORTS-1:0] port_snp_valid_o,
+  input  logic              [   NUM_PORTS-1:0] port_snp_ready_i,
+  output cha_snp_t          [   NUM_PORTS-1:0] port_snp_o,
+  input  logic                                 ing_snp_rsp_valid_q_i,
+  input  cha_ing_rsp_t                         ing_snp_rsp_q_i,
+  input  logic                                 dbuf_snp_beat_valid_q_i,
+  input  cha_trk_t                             dbuf_snp_beat_slot_q_i,
+  input  logic              [      BEAT_W-1:0] dbuf_snp_beat_num_q_i,
+  output logic              [NUM_TRACKERS-1:0] snp_ing_dat_expect_o,
+  output cha_port_t         [NUM_TRACKERS-1:0] snp_ing_dat_port_o,
+  output logic              [NUM_TRACKERS-1:0] snp_trk_done_o,
+  output logic              [NUM_TRACKERS-1:0] snp_trk_dirty_o,
+  output logic              [NUM_TRACKERS-1:0] snp_trk_lost_o,
+  input  logic              [NUM_TRACKERS-1:0] trk_snp_wait_valid_i,
+  input  cha_region_t       [NUM_TRACKERS-1:0] trk_snp_wait_region_i,
+  input  cha_region_state_e [ NUM_REGIONS-1:0] rcm_snp_state_i,
+  input  logic              [   TIMEOUT_W-1:0] reg_snp_timeout_i,
+  output logic              [ NUM_REGIONS-1:0] snp_rcm_expire_o,
+  output logic              [ NUM_REGIONS-1:0] snp_rcm_idle_o,
+  output logic                                 snp_err_valid_o,
+  output cha_err_rec_t                         snp_err_o
+);
+
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    cha_trk_t  trk;
+    cha_line_t line;
+  } snp_entry_t;
+
+  // Port state
+  logic [NUM_PORTS-1:0] port_failed;
+  logic [NUM_PORTS-1:0] port_open;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (port == HOST_PORT) begin
+        port_failed[port] = 1'b0;
+        port_open[port]   = 1'b1;
+      end else begin
+        port_failed[port] = (rcm_snp_state_i[port] == REGION_FAILED);
+        port_open[port] = (rcm_snp_state_i[port] == REGION_ACTIVE)
+            || (rcm_snp_state_i[port] == REGION_QUIESCING);
+      end
+    end
+  end
+
+  // Index copies padded to every port number, so no read runs past the end
+  logic [2**PORT_W-1:0] port_failed_any;
+  logic [2**PORT_W-1:0] port_ready_any;
+
+  assign port_failed_any = (2 ** PORT_W)'(port_failed);
+  assign port_ready_any  = (2 ** PORT_W)'(snp_trk_port_ready_o);
+
+  // Command intake
+  logic cmd_port_ok;
+  logic cmd_fire;
+
+  assign cmd_port_ok = (trk_snp_cmd_i.port < cha_port_t'(NUM_PORTS));
+  assign cmd_fire = trk_snp_cmd_valid_i && cmd_port_ok && port_ready_any[trk_snp_cmd_i.port];
+
+  // Outbound queues, one a port; a failed region's queue is emptied every cycle
+  logic       [NUM_PORTS-1:0]                    queue_valid;
+  snp_entry_t [NUM_PORTS-1:0]                    queue_head;
+
+  // Queue fill is read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NUM_PORTS-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    snp_entry_t push_entry;
+
+    assign push_entry.trk  = trk_snp_cmd_i.trk;
+    assign push_entry.line = trk_snp_cmd_i.line;
+
+    cha_fifo #(
+        .T    (snp_entry_t),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush_i     (port_failed[port]),
+        .push_valid_i(cmd_fire && (trk_snp_cmd_i.port == cha_port_t'(port))),
+        .push_ready_o(snp_trk_port_ready_o[port]),
+        .push_data_i (push_entry),
+        .pop_valid_o (queue_valid[port]),
+        .pop_ready_i (port_snp_ready_i[port] && port_open[port]),
+        .pop_data_o  (queue_head[port]),
+        .count_o     (queue_count[port])
+    );
+
+    assign port_snp_valid_o[port]  = queue_valid[port] && port_open[port];
+    assign port_snp_o[port].opcode = (port == HOST_PORT) ? SNP_INVALIDATE : SNP_RECALL;
+    assign port_snp_o[port].trk_id = TXN_ID_W'(queue_head[port].trk);
+    assign port_snp_o[port].addr   = line_addr(queue_head[port].line);
+  end
+
+  // Answers and data beats
+  logic rsp_snoop;
+  logic rsp_from_failed;
+
+  assign rsp_snoop = ing_snp_rsp_valid_q_i
+      && ((ing_snp_rsp_q_i.opcode == RSP_SNP_ACK) || (ing_snp_rsp_q_i.opcode == RSP_SNP_ACK_DATA));
+  assign rsp_from_failed = port_failed_any[ing_snp_rsp_q_i.port];
+
+  // Outstanding snoop or recall, one a tracker
+  logic      [NUM_TRACKERS-1:0]            out_valid_q;
+  cha_port_t [NUM_TRACKERS-1:0]            out_port_q;
+  logic      [NUM_TRACKERS-1:0]            rsp_seen_q;
+  logic      [NUM_TRACKERS-1:0]            rsp_data_q;
+  logic      [NUM_TRACKERS-1:0][BEATS-1:0] beat_seen_q;
+  logic      [NUM_TRACKERS-1:0]            rsp_match;
+  logic      [NUM_TRACKERS-1:0]            complete;
+  logic      [NUM_TRACKERS-1:0]            lost;
+  logic      [NUM_TRACKERS-1:0]            recall_out;
+
+  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_trk
+    logic             start;
+    logic             beat_match;
+    logic             seen_next;
+    logic             data_next;
+    logic [BEATS-1:0] beats_next;
+
+    assign start = cmd_fire && (trk_snp_cmd_i.trk == cha_trk_t'(trk));
+    assign rsp_match[trk] = rsp_snoop && !rsp_from_failed
+        && (ing_snp_rsp_q_i.trk == cha_trk_t'(trk))
+        && out_valid_q[trk] && (out_port_q[trk] == ing_snp_rsp_q_i.port) && !rsp_seen_q[trk];
+    assign beat_match = dbuf_snp_beat_valid_q_i && (dbuf_snp_beat_slot_q_i == cha_trk_t'(trk))
+        && out_valid_q[trk];
+    assign recall_out[trk] = out_valid_q[trk] && (out_port_q[trk] != cha_port_t'(HOST_PORT));
+    assign lost[trk] = recall_out[trk] && port_failed_any[out_port_q[trk]];
+
+    always_comb begin
+      seen_next = rsp_seen_q[trk] || rsp_match[trk];
+      data_next = rsp_data_q[trk]
+          || (rsp_match[trk] && (ing_snp_rsp_q_i.opcode == RSP_SNP_ACK_DATA));
+      beats_next = beat_seen_q[trk];
+      if (beat_match) beats_next[dbuf_snp_beat_num_q_i] = 1'b1;
+    end
+
+    assign complete[trk] = out_valid_q[trk] && !lost[trk] && seen_next
+        && (!data_next || (&beats_next));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid_q[trk] <= 1'b0;
+        out_port_q[trk]  <= '0;
+        rsp_seen_q[trk]  <= 1'b0;
+        rsp_data_q[trk]  <= 1'b0;
+        beat_seen_q[trk] <= '0;
+      end else if (start) begin
+        out_valid_q[trk] <= 1'b1;
+        out_port_q[trk]  <= trk_snp_cmd_i.port;
+        rsp_seen_q[trk]  <= 1'b0;
+        rsp_data_q[trk]  <= 1'b0;
+        beat_seen_q[trk] <= '0;
+      end else if (complete[trk] || lost[trk]) begin
+        out_valid_q[trk] <= 1'b0;
+      end else if (out_valid_q[trk]) begin
+        rsp_seen_q[trk]  <= seen_next;
+        rsp_data_q[trk]  <= data_next;
+        beat_seen_q[trk] <= beats_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        snp_trk_done_o[trk]  <= 1'b0;
+        snp_trk_dirty_o[trk] <= 1'b0;
+        snp_trk_lost_o[trk]  <= 1'b0;
+      end else begin
+        snp_trk_done_o[trk]  <= complete[trk];
+        snp_trk_dirty_o[trk] <= complete[trk] && data_next;
+        snp_trk_lost_o[trk]  <= lost[trk];
+      end
+    end
+
+    // Take beats until the answer says none are owed
+    assign snp_ing_dat_expect_o[trk] = out_valid_q[trk] && !(&beat_seen_q[trk])
+        && !(rsp_seen_q[trk] && !rsp_data_q[trk]);
+    assign snp_ing_dat_port_o[trk] = out_port_q[trk];
+  end
+
+  // Report answers that nobody waits for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_err_valid_o <= 1'b0;
+      snp_err_o <= '0;
+    end else begin
+      snp_err_valid_o <= rsp_snoop && !rsp_from_failed && !(|rsp_match);
+      if (rsp_snoop) begin
+        snp_err_o.code   <= ERR_UNEXP_RSP;
+        snp_err_o.port   <= ing_snp_rsp_q_i.port;
+        snp_err_o.addr   <= '0;
+        snp_err_o.txn_id <= TXN_ID_W'(ing_snp_rsp_q_i.trk);
+      end
+    end
+  end
+
+  // Timer limit: the timer starts one cycle after the wait and expiry is registered, so count two less
+  logic [TIMEOUT_W-1:0] timer_limit;
+
+  assign timer_limit = (reg_snp_timeout_i > TIMEOUT_W'(2)) ? reg_snp_timeout_i - TIMEOUT_W'(2) : '0;
+
+  // Timers, one a tracker, for recalls and for other waits on a region
+  logic [NUM_TRACKERS-1:0][NUM_REGIONS-1:0] expire_hit;
+
+  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_timer
+    logic                        waiting;
+    cha_region_t                 region;
+    logic                        timer_active_q;
+    cha_region_t                 timer_region_q;
+    logic        [TIMEOUT_W-1:0] timer_q;
+    logic                        timer_fired_q;
+    logic                        restart;
+    logic                        expire;
+
+    assign waiting = recall_out[trk] || trk_snp_wait_valid_i[trk];
+    assign region  = recall_out[trk] ? out_port_q[trk][REGION_W-1:0] : trk_snp_wait_region_i[trk];
+    assign restart = !timer_active_q || (timer_region_q != region);
+    assign expire  = waiting && !restart && !timer_fired_q && (timer_q >= timer_limit);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        timer_active_q <= 1'b0;
+        timer_region_q <= '0;
+        timer_q <= '0;
+        timer_fired_q <= 1'b0;
+      end else if (!waiting) begin
+        timer_active_q <= 1'b0;
+        timer_q <= '0;
+        timer_fired_q <= 1'b0;
+      end else if (restart) begin
+        timer_active_q <= 1'b1;
+        timer_region_q <= region;
+        timer_q <= '0;
+        timer_fired_q <= 1'b0;
+      end else if (expire) begin
+        timer_fired_q <= 1'b1;
+      end else if (!timer_fired_q) begin
+        timer_q <= timer_q + 1'b1;
+      end
+    end
+
+    for (genvar reg_index = 0; reg_index < NUM_REGIONS; reg_index++) begin : g_region
+      assign expire_hit[trk][reg_index] = expire && (timer_region_q == cha_region_t'(reg_index));
+    end
+  end
+
+  // Expiry and idle per region
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+    logic expire_any;
+    logic recall_any;
+
+    always_comb begin
+      expire_any = 1'b0;
+      recall_any = 1'b0;
+      for (int unsigned trk = 0; trk < NUM_TRACKERS; trk++) begin
+        expire_any |= expire_hit[trk][region];
+        recall_any |= out_valid_q[trk] && (out_port_q[trk] == cha_port_t'(region));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        snp_rcm_expire_o[region] <= 1'b0;
+      end else begin
+        snp_rcm_expire_o[region] <= expire_any && !port_failed[region];
+      end
+    end
+
+    assign snp_rcm_idle_o[region] = !queue_valid[region] && !recall_any;
+  end
+
+endmodule
