@@ -1,0 +1,329 @@
+// Memory interface
+
+module cha_mem_if
+  import cha_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // Tracker reads
+  input  logic             trk_mem_rd_valid_i,
+  input  cha_mem_rd_t      trk_mem_rd_i,
+  output logic             mem_trk_rd_ready_o,
+  output logic             mem_trk_rd_done_valid_o,
+  output cha_mem_rd_done_t mem_trk_rd_done_o,
+
+  // Tracker writes
+  input  logic        trk_mem_wr_valid_i,
+  input  cha_mem_wr_t trk_mem_wr_i,
+  output logic        mem_trk_wr_ready_o,
+  output logic        mem_trk_wr_done_valid_o,
+  output cha_trk_t    mem_trk_wr_done_slot_o,
+
+  // Data buffer
+  output logic                      mem_dbuf_wr_valid_o,
+  output cha_dbuf_wr_t              mem_dbuf_wr_o,
+  input  logic                      dbuf_mem_wr_ready_i,
+  output logic                      mem_dbuf_rd_valid_o,
+  output cha_trk_t                  mem_dbuf_rd_slot_o,
+  output logic         [BEAT_W-1:0] mem_dbuf_rd_beat_o,
+  input  logic                      dbuf_mem_rd_ready_i,
+  input  logic                      dbuf_mem_rd_data_valid_i,
+  input  cha_dbuf_rd_t              dbuf_mem_rd_data_i,
+
+  // AXI5 manager
+  output logic        axi_ar_valid_o,
+  input  logic        axi_ar_ready_i,
+  output cha_axi_ax_t axi_ar_o,
+  input  logic        axi_r_valid_i,
+  output logic        axi_r_ready_o,
+  // RLAST goes unused because the beat count of each ID marks the last beat
+  // verilator lint_off UNUSEDSIGNAL
+  input  cha_axi_r_t  axi_r_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic        axi_aw_valid_o,
+  input  logic        axi_aw_ready_i,
+  output cha_axi_ax_t axi_aw_o,
+  output logic        axi_w_valid_o,
+  input  logic        axi_w_ready_i,
+  output cha_axi_w_t  axi_w_o,
+  input  logic        axi_b_valid_i,
+  output logic        axi_b_ready_o,
+  input  cha_axi_b_t  axi_b_i,
+
+  // Errors
+  output logic         mem_reg_error_o,
+  output logic         mem_err_valid_o,
+  output cha_err_rec_t mem_err_o
+);
+
+  localparam int unsigned R_DEPTH = 2;
+  localparam int unsigned CLEAR_W = $clog2(SF_SETS + 1);
+
+  typedef struct packed {
+    cha_trk_t            trk;
+    logic [BEAT_W-1:0]   beat;
+    logic                last;
+    logic                error;
+    logic                repoison;
+    logic [POISON_W-1:0] poison;
+    logic [DATA_W-1:0]   data;
+  } r_beat_t;
+
+  // Stay closed through the filter clear after reset
+  // The count matches the snoop filter's clear of one set a cycle, which is not on this port list.
+  logic [CLEAR_W-1:0] clear_count_q;
+  logic               port_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_count_q <= '0;
+      port_open_q   <= 1'b0;
+    end else if (!port_open_q) begin
+      clear_count_q <= clear_count_q + 1'b1;
+      port_open_q   <= (clear_count_q == CLEAR_W'(SF_SETS - 1));
+    end
+  end
+
+  // Queue reads and drive AR
+  cha_line_t new_probe_line;
+  cha_line_t hold_probe_line;
+  logic [1:0] probe_hit;
+  logic r_retire;
+
+  cha_mem_read_queue u_read_queue (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rd_valid_i       (trk_mem_rd_valid_i),
+    .rd_i             (trk_mem_rd_i),
+    .rd_ready_o       (mem_trk_rd_ready_o),
+    .new_probe_line_o (new_probe_line),
+    .new_probe_hit_i  (probe_hit[0]),
+    .hold_probe_line_o(hold_probe_line),
+    .hold_probe_hit_i (probe_hit[1]),
+    .rd_retire_i      (r_retire),
+    .ar_valid_o       (axi_ar_valid_o),
+    .ar_ready_i       (axi_ar_ready_i),
+    .ar_o             (axi_ar_o)
+  );
+
+  // Keep each read's line for the error log
+  cha_line_t [NUM_TRACKERS-1:0] read_line_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned trk = 0; trk < NUM_TRACKERS; trk++) begin
+      if (trk_mem_rd_valid_i && mem_trk_rd_ready_o && (trk_mem_rd_i.trk == cha_trk_t'(trk))) begin
+        read_line_q[trk] <= trk_mem_rd_i.line;
+      end
+    end
+  end
+
+  // Count R beats per ID
+  logic     [NUM_TRACKERS-1:0][BEAT_W-1:0] r_count_q;
+  logic     [NUM_TRACKERS-1:0]             r_error_q;
+  logic     [NUM_TRACKERS-1:0]             r_clean_q;
+  logic                                    r_line_error;
+  cha_trk_t                                r_trk;
+  logic                                    r_fire;
+  logic                                    r_beat_error;
+  logic                                    r_beat_poison;
+  logic                                    r_first_error;
+  logic                                    r_last;
+  r_beat_t                                 r_push;
+
+  assign r_trk = cha_trk_t'(axi_r_i.id);
+  assign r_fire = axi_r_valid_i && axi_r_ready_o;
+  assign r_beat_error = (axi_r_i.resp != AXI_RESP_OKAY);
+  assign r_beat_poison = (axi_r_i.poison != '0);
+  assign r_first_error = r_beat_error && !r_error_q[r_trk];
+  assign r_last = (r_count_q[r_trk] == BEAT_W'(BEATS - 1));
+  assign r_retire = r_fire && r_last;
+  assign r_line_error = r_error_q[r_trk] || r_beat_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_count_q <= '0;
+      r_error_q <= '0;
+      r_clean_q <= '0;
+    end else if (r_fire) begin
+      r_count_q[r_trk] <= r_last ? '0 : r_count_q[r_trk] + 1'b1;
+      r_error_q[r_trk] <= !r_last && r_line_error;
+      r_clean_q[r_trk] <= !r_last && (r_clean_q[r_trk] || !r_line_error);
+    end
+  end
+
+  assign r_push.trk = r_trk;
+  assign r_push.beat = r_count_q[r_trk];
+  assign r_push.last = r_last;
+  assign r_push.error = r_line_error;
+  assign r_push.repoison = r_last && r_line_error && r_clean_q[r_trk];
+  assign r_push.poison = r_line_error ? '1 : axi_r_i.poison;
+  assign r_push.data = axi_r_i.data;
+
+  // Buffer R beats ahead of the data buffer
+  // RREADY comes from registers alone, so it never waits on the data buffer arbitration.
+  logic                            r_pop_valid;
+  r_beat_t                         r_head;
+  logic                            r_room;
+  logic                            r_log;
+  logic                            r_log_room;
+  logic                            r_pop;
+  logic                            r_write_fire;
+  logic                            repoison_q;
+  logic    [           BEAT_W-1:0] repoison_beat_q;
+  logic                            repoison_last;
+
+  logic    [$clog2(R_DEPTH+1)-1:0] unused_r_count;
+
+  cha_fifo #(
+    .T    (r_beat_t),
+    .DEPTH(R_DEPTH)
+  ) u_r_beats (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush_i     (1'b0),
+    .push_valid_i(axi_r_valid_i && port_open_q),
+    .push_ready_o(r_room),
+    .push_data_i (r_push),
+    .pop_valid_o (r_pop_valid),
+    .pop_ready_i (r_pop),
+    .pop_data_o  (r_head),
+    .count_o     (unused_r_count)
+  );
+
+  assign axi_r_ready_o = r_room && r_log_room && port_open_q;
+
+  // Poison the earlier beats again when an error shows only in a later beat
+  // The extra writes enable no bytes, so they only OR every poison bit into those beats.
+  assign r_write_fire = r_pop_valid && dbuf_mem_wr_ready_i;
+  assign repoison_last = (repoison_beat_q == BEAT_W'(BEATS - 2));
+  assign r_pop = r_write_fire && (repoison_q ? repoison_last : !r_head.repoison);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repoison_q <= 1'b0;
+      repoison_beat_q <= '0;
+    end else if (r_write_fire) begin
+      repoison_q <= repoison_q ? !repoison_last : r_head.repoison;
+      repoison_beat_q <= repoison_q ? repoison_beat_q + 1'b1 : '0;
+    end
+  end
+
+  assign mem_dbuf_wr_valid_o = r_pop_valid;
+  assign mem_dbuf_wr_o.slot = r_head.trk;
+  assign mem_dbuf_wr_o.beat = repoison_q ? repoison_beat_q : r_head.beat;
+  assign mem_dbuf_wr_o.byte_en = repoison_q ? '0 : '1;
+  assign mem_dbuf_wr_o.poison = r_head.poison;
+  assign mem_dbuf_wr_o.data = r_head.data;
+
+  // Report the read once its last beat is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_trk_rd_done_valid_o <= 1'b0;
+    end else begin
+      mem_trk_rd_done_valid_o <= r_pop && r_head.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_pop && r_head.last) begin
+      mem_trk_rd_done_o.trk   <= r_head.trk;
+      mem_trk_rd_done_o.error <= r_head.error;
+    end
+  end
+
+  // Buffer and issue writes
+  logic      b_allow;
+  logic      b_error_valid;
+  cha_line_t b_error_line;
+
+  cha_mem_wb_buffer u_wb_buffer (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .wr_valid_i          (trk_mem_wr_valid_i),
+    .wr_i                (trk_mem_wr_i),
+    .wr_ready_o          (mem_trk_wr_ready_o),
+    .wr_done_valid_o     (mem_trk_wr_done_valid_o),
+    .wr_done_slot_o      (mem_trk_wr_done_slot_o),
+    .dbuf_rd_valid_o     (mem_dbuf_rd_valid_o),
+    .dbuf_rd_slot_o      (mem_dbuf_rd_slot_o),
+    .dbuf_rd_beat_o      (mem_dbuf_rd_beat_o),
+    .dbuf_rd_ready_i     (dbuf_mem_rd_ready_i),
+    .dbuf_rd_data_valid_i(dbuf_mem_rd_data_valid_i),
+    .dbuf_rd_data_i      (dbuf_mem_rd_data_i),
+    .aw_valid_o          (axi_aw_valid_o),
+    .aw_ready_i          (axi_aw_ready_i),
+    .aw_o                (axi_aw_o),
+    .w_valid_o           (axi_w_valid_o),
+    .w_ready_i           (axi_w_ready_i),
+    .w_o                 (axi_w_o),
+    .b_valid_i           (axi_b_valid_i),
+    .b_ready_o           (axi_b_ready_o),
+    .b_i                 (axi_b_i),
+    .b_allow_i           (b_allow),
+    .b_error_valid_o     (b_error_valid),
+    .b_error_line_o      (b_error_line),
+    .probe_line_i        ({hold_probe_line, new_probe_line}),
+    .probe_hit_o         (probe_hit)
+  );
+
+  // Hold each error record until the log takes it
+  // A source may refill its record in the cycle the record leaves. Both acceptance signals depend
+  // on registers only, so no path runs from one AXI channel to another.
+  logic         r_pend_valid_q;
+  cha_err_rec_t r_pend_q;
+  logic         b_pend_valid_q;
+  cha_err_rec_t b_pend_q;
+  logic         out_turn_b_q;
+  logic         out_r;
+  logic         out_b;
+
+  assign out_b = b_pend_valid_q && (!r_pend_valid_q || out_turn_b_q);
+  assign out_r = r_pend_valid_q && !out_b;
+  assign r_log_room = !r_pend_valid_q || out_r;
+  assign b_allow = port_open_q && (!b_pend_valid_q || out_b);
+  assign r_log = r_fire && (r_first_error || r_beat_poison);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_pend_valid_q <= 1'b0;
+      b_pend_valid_q <= 1'b0;
+      out_turn_b_q   <= 1'b0;
+    end else begin
+      if (r_log || out_r) r_pend_valid_q <= r_log;
+      if (b_error_valid || out_b) b_pend_valid_q <= b_error_valid;
+      if (r_pend_valid_q && b_pend_valid_q) out_turn_b_q <= !out_b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_log) begin
+      r_pend_q.code   <= r_first_error ? ERR_MEM_RRESP : ERR_MEM_POISON;
+      r_pend_q.port   <= '0;
+      r_pend_q.addr   <= line_addr(read_line_q[r_trk]);
+      r_pend_q.txn_id <= TXN_ID_W'(r_trk);
+    end
+    if (b_error_valid) begin
+      b_pend_q.code   <= ERR_MEM_BRESP;
+      b_pend_q.port   <= '0;
+      b_pend_q.addr   <= line_addr(b_error_line);
+      b_pend_q.txn_id <= '0;
+    end
+  end
+
+  // Send one record a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_err_valid_o <= 1'b0;
+      mem_reg_error_o <= 1'b0;
+    end else begin
+      mem_err_valid_o <= out_r || out_b;
+      mem_reg_error_o <= out_b || (out_r && (r_pend_q.code == ERR_MEM_RRESP));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_r || out_b) mem_err_o <= out_b ? b_pend_q : r_pend_q;
+  end
+
+endmodule
