@@ -1,0 +1,82 @@
+// Filter walk checker
+
+module cha_sf_walk_checker
+  import cha_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic       [ NUM_REGIONS-1:0] rcm_walk_join_i,
+    input logic                          walk_sf_rd_valid_o,
+    input cha_set_t                      walk_sf_rd_set_o,
+    input logic                          sf_walk_rd_ready_i,
+    input logic                          sf_walk_row_valid_i,
+    input logic                          walk_trk_spawn_valid_o,
+    input cha_spawn_t                    walk_trk_spawn_o,
+    input logic                          trk_walk_spawn_ready_i,
+    input logic                          trk_walk_spawn_done_i,
+    input logic       [ NUM_REGIONS-1:0] walk_rcm_done_o,
+    input logic                          row_push_ready,
+    input logic       [WALK_LIMIT_W-1:0] inflight_q,
+    input logic       [WALK_LIMIT_W-1:0] limit,
+    input logic       [ NUM_REGIONS-1:0] member_q
+);
+
+  // Set read handshake
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_sf_rd_valid_o && !sf_walk_rd_ready_i |=>
+      walk_sf_rd_valid_o && $stable(
+      walk_sf_rd_set_o
+  ));
+
+  // Every returned row has room
+  a_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_walk_row_valid_i |-> row_push_ready);
+
+  // Spawn handshake
+  a_spawn_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_trk_spawn_valid_o && !trk_walk_spawn_ready_i |=>
+      walk_trk_spawn_valid_o && $stable(
+      walk_trk_spawn_o
+  ));
+
+  a_spawn_member :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_trk_spawn_valid_o |-> member_q[walk_trk_spawn_o.region]);
+
+  // Walk transactions in flight
+  a_inflight_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= limit);
+
+  a_limit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(limit) >= 1) && (int'(limit) <= int'(WALK_MAX)));
+
+  a_done_has_spawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_walk_spawn_done_i |-> (inflight_q != '0));
+
+  // A region is done only between passes
+  a_done_not_member :
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_rcm_done_o & member_q) == '0);
+
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+    a_join_clears_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rcm_walk_join_i[region] |=> member_q[region] && !walk_rcm_done_o[region]);
+
+    c_pass_done :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      member_q[region] ##1 walk_rcm_done_o[region]);
+  end
+
+  c_two_walkers :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(member_q) > 1);
+
+  c_limit_reached :
+  cover property (@(posedge clk) disable iff (!rst_n) (inflight_q == limit) && walk_trk_spawn_valid_o);
+
+endmodule
+
+bind cha_sf_walk cha_sf_walk_checker u_cha_sf_walk_checker (.*);

@@ -1,0 +1,115 @@
+// Error log
+
+module cha_error_log
+  import cha_pkg::*;
+#(
+    parameter int unsigned DEPTH = 16,
+    parameter int unsigned OVERFLOW_W = 16,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic         [NUM_ERR_SRC-1:0] err_valid_i,
+    input  cha_err_rec_t [NUM_ERR_SRC-1:0] err_rec_i,
+    input  logic                           pop_i,
+    output logic                           head_valid_o,
+    output cha_err_rec_t                   head_o,
+    output logic         [    COUNT_W-1:0] count_o,
+    output logic         [ OVERFLOW_W-1:0] overflow_count_o,
+    output logic                           logged_o,
+    output logic                           overflow_o
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned SRC_COUNT_W = $clog2(NUM_ERR_SRC + 1);
+  localparam logic [OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
+
+  logic         [NUM_ERR_SRC-1:0]                  in_valid_q;
+  cha_err_rec_t [NUM_ERR_SRC-1:0]                  in_rec_q;
+  cha_err_rec_t                                    storage_q        [DEPTH];
+  logic         [      PTR_W-1:0]                  write_ptr_q;
+  logic         [      PTR_W-1:0]                  read_ptr_q;
+  logic         [    COUNT_W-1:0]                  count_q;
+  logic         [ OVERFLOW_W-1:0]                  overflow_count_q;
+  logic         [NUM_ERR_SRC-1:0][SRC_COUNT_W-1:0] offset;
+  logic         [NUM_ERR_SRC-1:0]                  accept;
+  logic         [SRC_COUNT_W-1:0]                  offered;
+  logic         [SRC_COUNT_W-1:0]                  pushed;
+  logic         [SRC_COUNT_W-1:0]                  lost;
+  logic         [      COUNT_W:0]                  space;
+  logic                                            pop_fire;
+  logic         [   OVERFLOW_W:0]                  overflow_sum;
+
+  // Require a power-of-two depth, because the ring pointers wrap by overflow
+  if ((1 << PTR_W) != DEPTH) begin : g_depth_check
+    $error("cha_error_log DEPTH must be a power of two");
+  end
+
+  // Register the records of every source
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= '0;
+    end else begin
+      in_valid_q <= err_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
+      if (err_valid_i[source]) in_rec_q[source] <= err_rec_i[source];
+    end
+  end
+
+  // Place the records of one cycle side by side after the tail
+  assign pop_fire = pop_i && (count_q != '0);
+  assign space = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(pop_fire);
+
+  always_comb begin
+    offered = '0;
+    pushed  = '0;
+    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
+      offset[source] = offered;
+      accept[source] = in_valid_q[source] && ((COUNT_W + 1)'(offered) < space);
+      offered = offered + SRC_COUNT_W'(in_valid_q[source]);
+      pushed = pushed + SRC_COUNT_W'(accept[source]);
+    end
+    lost = offered - pushed;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
+      if (accept[source]) begin
+        storage_q[write_ptr_q+PTR_W'(offset[source])] <= in_rec_q[source];
+      end
+    end
+  end
+
+  // Pointers, count and overflow count
+  assign overflow_sum = (OVERFLOW_W + 1)'(overflow_count_q) + (OVERFLOW_W + 1)'(lost);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+      overflow_count_q <= '0;
+    end else begin
+      write_ptr_q <= write_ptr_q + PTR_W'(pushed);
+      if (pop_fire) read_ptr_q <= read_ptr_q + 1'b1;
+      count_q <= count_q + COUNT_W'(pushed) - COUNT_W'(pop_fire);
+      if (lost != '0) begin
+        overflow_count_q <= (overflow_sum > (OVERFLOW_W + 1)'(OVERFLOW_MAX)) ? OVERFLOW_MAX
+                                                                              : overflow_sum[OVERFLOW_W-1:0];
+      end
+    end
+  end
+
+  // Head record
+  assign head_valid_o = (count_q != '0);
+  assign head_o = head_valid_o ? storage_q[read_ptr_q] : '0;
+  assign count_o = count_q;
+  assign overflow_count_o = overflow_count_q;
+  assign logged_o = (pushed != '0);
+  assign overflow_o = (lost != '0);
+
+endmodule

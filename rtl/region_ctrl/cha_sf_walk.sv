@@ -1,0 +1,235 @@
+// Snoop filter walk
+
+module cha_sf_walk
+  import cha_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic          [  INSTANCE_W-1:0] instance_id_i,
+    input  logic          [ NUM_REGIONS-1:0] rcm_walk_join_i,
+    // Recall and scrub passes walk alike, and the tracker tells them apart by the failed state
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic          [ NUM_REGIONS-1:0] rcm_walk_scrub_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [WALK_LIMIT_W-1:0] reg_walk_limit_i,
+    output logic                             walk_sf_rd_valid_o,
+    output cha_set_t                         walk_sf_rd_set_o,
+    input  logic                             sf_walk_rd_ready_i,
+    input  logic                             sf_walk_row_valid_i,
+    input  cha_walk_row_t                    sf_walk_row_i,
+    output logic                             walk_trk_spawn_valid_o,
+    output cha_spawn_t                       walk_trk_spawn_o,
+    input  logic                             trk_walk_spawn_ready_i,
+    input  logic                             trk_walk_spawn_done_i,
+    output logic          [ NUM_REGIONS-1:0] walk_rcm_done_o
+);
+
+  // Four rows cover the round trip of a set read through the filter pipeline
+  localparam int unsigned ROW_DEPTH = 4;
+  localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
+  localparam int unsigned SET_COUNT_W = SET_W + 1;
+
+  typedef logic [NUM_REGIONS-1:0] region_mask_t;
+
+  logic          [ NUM_REGIONS-1:0]                  member_q;
+  logic          [ NUM_REGIONS-1:0]                  done_q;
+  logic          [ NUM_REGIONS-1:0][SET_COUNT_W-1:0] issue_left_q;
+  logic          [ NUM_REGIONS-1:0][ROW_COUNT_W-1:0] rows_left_q;
+  logic          [ NUM_REGIONS-1:0]                  issuing;
+  logic          [ NUM_REGIONS-1:0]                  finishing;
+  cha_set_t                                          pointer_q;
+  logic                                              read_fire;
+
+  logic                                              mask_push_ready;
+  region_mask_t                                      head_mask;
+  logic                                              row_valid;
+  cha_walk_row_t                                     head_row;
+  // Only the bound checker reads the row FIFO ready, and the other FIFO flags are not needed
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                              mask_pop_valid;
+  logic          [ ROW_COUNT_W-1:0]                  mask_count;
+  logic                                              row_push_ready;
+  logic          [ ROW_COUNT_W-1:0]                  row_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                              row_pop;
+
+  logic          [     SF_WAYS-1:0]                  spawned_ways_q;
+  logic          [     SF_WAYS-1:0]                  pending_ways;
+  logic          [     SF_WAYS-1:0]                  pick_way;
+  logic          [       WAY_W-1:0]                  pick_index;
+  logic                                              spawn_load;
+  logic                                              spawn_valid_q;
+  cha_spawn_t                                        spawn_q;
+  logic          [WALK_LIMIT_W-1:0]                  inflight_q;
+  logic          [WALK_LIMIT_W-1:0]                  limit;
+  logic                                              barrier;
+  logic                                              barrier_clear;
+
+  // Set reads, one pass of every set per joined region
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_issue
+    assign issuing[region] = member_q[region] && (issue_left_q[region] != '0);
+    assign finishing[region] = member_q[region] && (issue_left_q[region] == '0)
+        && (rows_left_q[region] == '0);
+  end
+
+  assign walk_sf_rd_valid_o = (issuing != '0) && mask_push_ready;
+  assign walk_sf_rd_set_o = pointer_q;
+  assign read_fire = walk_sf_rd_valid_o && sf_walk_rd_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+    end else if (read_fire) begin
+      pointer_q <= pointer_q + 1'b1;
+    end
+  end
+
+  // Regions that count each read, matched to the rows in order
+  cha_fifo #(
+      .T    (region_mask_t),
+      .DEPTH(ROW_DEPTH)
+  ) u_mask_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush_i     (1'b0),
+      .push_valid_i(read_fire),
+      .push_ready_o(mask_push_ready),
+      .push_data_i (issuing),
+      .pop_valid_o (mask_pop_valid),
+      .pop_ready_i (row_pop),
+      .pop_data_o  (head_mask),
+      .count_o     (mask_count)
+  );
+
+  // Queue the returned rows, at most one per read in flight
+  cha_fifo #(
+      .T    (cha_walk_row_t),
+      .DEPTH(ROW_DEPTH)
+  ) u_row_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush_i     (1'b0),
+      .push_valid_i(sf_walk_row_valid_i),
+      .push_ready_o(row_push_ready),
+      .push_data_i (sf_walk_row_i),
+      .pop_valid_o (row_valid),
+      .pop_ready_i (row_pop),
+      .pop_data_o  (head_row),
+      .count_o     (row_count)
+  );
+
+  // Pick the next owned line of a walked region in the head row
+  always_comb begin
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      pending_ways[way] = row_valid && head_row.owned[way] && !spawned_ways_q[way]
+          && head_mask[head_row.owner[way]];
+    end
+    pick_way   = pending_ways & ~(pending_ways - 1'b1);
+    pick_index = '0;
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      if (pick_way[way]) pick_index = WAY_W'(way);
+    end
+  end
+
+  // Stop spawning while a finished pass waits for its transactions to end
+  // The tracker reports ends without a region, so a region's last transactions are known to
+  // have ended only once none is in flight.
+  assign barrier = (finishing != '0);
+  assign barrier_clear = barrier && (inflight_q == '0) && !spawn_valid_q;
+
+  // Clamp the programmed limit to 1..WALK_MAX
+  logic [WALK_LIMIT_W-1:0] limit_high;
+
+  if (((1 << WALK_LIMIT_W) - 1) > WALK_MAX) begin : g_limit_clamp
+    assign limit_high = (reg_walk_limit_i > WALK_LIMIT_W'(WALK_MAX)) ? WALK_LIMIT_W'(WALK_MAX)
+        : reg_walk_limit_i;
+  end else begin : g_limit_fits
+    assign limit_high = reg_walk_limit_i;
+  end
+
+  assign limit = (reg_walk_limit_i == '0) ? WALK_LIMIT_W'(1) : limit_high;
+
+  assign spawn_load = (pending_ways != '0) && !barrier && (inflight_q < limit)
+      && (!spawn_valid_q || trk_walk_spawn_ready_i);
+  assign row_pop = row_valid && (pending_ways == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spawned_ways_q <= '0;
+    end else if (row_pop) begin
+      spawned_ways_q <= '0;
+    end else if (spawn_load) begin
+      spawned_ways_q <= spawned_ways_q | pick_way;
+    end
+  end
+
+  // Spawn register toward the tracker
+  // The filter holds no instance bits, so the line takes them from the strap.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spawn_valid_q <= 1'b0;
+    end else if (spawn_load) begin
+      spawn_valid_q <= 1'b1;
+    end else if (trk_walk_spawn_ready_i) begin
+      spawn_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spawn_load) begin
+      spawn_q.line   <= {head_row.tag[pick_index], head_row.set, instance_id_i};
+      spawn_q.region <= head_row.owner[pick_index];
+    end
+  end
+
+  assign walk_trk_spawn_valid_o = spawn_valid_q;
+  assign walk_trk_spawn_o = spawn_q;
+
+  // Walk transactions in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (spawn_load && !trk_walk_spawn_done_i) begin
+      inflight_q <= inflight_q + 1'b1;
+    end else if (!spawn_load && trk_walk_spawn_done_i && (inflight_q != '0)) begin
+      inflight_q <= inflight_q - 1'b1;
+    end
+  end
+
+  // Per-region pass accounting
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+    logic rows_inc;
+    logic rows_dec;
+
+    assign rows_inc = read_fire && issuing[region];
+    assign rows_dec = row_pop && head_mask[region];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        member_q[region] <= 1'b0;
+        done_q[region] <= 1'b0;
+        issue_left_q[region] <= '0;
+      end else if (rcm_walk_join_i[region]) begin
+        member_q[region] <= 1'b1;
+        done_q[region] <= 1'b0;
+        issue_left_q[region] <= SET_COUNT_W'(SF_SETS);
+      end else if (barrier_clear && finishing[region]) begin
+        member_q[region] <= 1'b0;
+        done_q[region]   <= 1'b1;
+      end else if (rows_inc) begin
+        issue_left_q[region] <= issue_left_q[region] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rows_left_q[region] <= '0;
+      end else if (rows_inc != rows_dec) begin
+        rows_left_q[region] <= rows_inc ? rows_left_q[region] + 1'b1 : rows_left_q[region] - 1'b1;
+      end
+    end
+  end
+
+  assign walk_rcm_done_o = done_q;
+
+endmodule
