@@ -22,7 +22,7 @@ all: lint test elab
 filelists:
 	@mkdir -p $(BUILD)
 	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_top.f > $(RTL_LIST).$$$$ && mv -f $(RTL_LIST).$$$$ $(RTL_LIST)
-	@{ cat $(RTL_LIST); sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f; } > $(TB_LIST).$$$$ && mv -f $(TB_LIST).$$$$ $(TB_LIST)
+	@{ cat $(RTL_LIST); sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f $(REPO)/dv/sva/cha_sva.f; } > $(TB_LIST).$$$$ && mv -f $(TB_LIST).$$$$ $(TB_LIST)
 
 lint: filelists
 	@echo "lint: verilator, product size"
@@ -49,7 +49,7 @@ synth: filelists
 	@mkdir -p $(BUILD)/syn
 	@echo "synth: cha_top at 333 MHz, slow corner"
 	$(call SYNTH_RUN,$(RTL_LIST),$(REPO)/syn/cha_top.sdc,$(BUILD)/syn/cha_top.v,$(BUILD)/syn/synth.log)
-	@bash $(REPO)/syn/report.sh $(BUILD)/syn/synth.log
+	@bash $(REPO)/tools/synth_report.sh $(BUILD)/syn/synth.log
 
 model:
 	@bash $(REPO)/model/run.sh $(BUILD)/model
