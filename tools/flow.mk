@@ -3,8 +3,8 @@
 SIMULATOR := poppy
 SYNTHESIS := gatesyn
 
-# Simulation: $(1) file list, $(2) seed, $(3) test name, $(4) extra options
-SIM_RUN = poppy sim -f $(1) --top cha_tb --seed $(2) $(4) +test=$(3) +seed=$(2) +case_dir=$(REPO)/dv/tests/cases
+# Simulation: $(1) file list, $(2) seed, $(3) test name, $(4) extra options, $(5) top module
+SIM_RUN = poppy sim -f $(1) --top $(5) --seed $(2) $(4) +test=$(3) +seed=$(2) +case_dir=$(REPO)/dv/tests/cases
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_RUN = gatesyn lint --top cha_top --rules chip --no-latches -f $(1)
