@@ -3,6 +3,7 @@
 REPO := $(abspath .)
 BUILD ?= $(REPO)/build
 RTL_DIR ?= $(REPO)/rtl
+export BUILD RTL_DIR
 NPROC ?= $(shell nproc)
 TEST ?= host_basic
 SEED ?= 1
@@ -14,7 +15,7 @@ RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
-.PHONY: all lint test elab synth sim model formal mutants filelists clean
+.PHONY: all lint test elab synth sim unit model formal mutants filelists clean
 
 all: lint test elab
 
@@ -35,11 +36,17 @@ lint: filelists
 	slang -q --top cha_top -DCHA_FORMAL_SIZE -f $(RTL_LIST)
 
 test: filelists
-	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
+	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/units.list $(REPO)/dv/tests/tests.list
 
 sim: filelists
 	@mkdir -p $(BUILD)/sim/$(TEST)_$(SEED)
-	cd $(BUILD)/sim/$(TEST)_$(SEED) && $(call SIM_RUN,$(TB_LIST),$(SEED),$(TEST),$(SIM_OPTS))
+	cd $(BUILD)/sim/$(TEST)_$(SEED) && $(call SIM_RUN,$(TB_LIST),$(SEED),$(TEST),$(SIM_OPTS),cha_tb)
+
+# Unit testbench: UNIT names the testbench module, whose file list sits beside it
+unit: filelists
+	@mkdir -p $(BUILD)/unit/$(UNIT)
+	@sed -e 's#^rtl/#$(RTL_DIR)/#' -e 's#^dv/#$(REPO)/dv/#' $(wildcard $(REPO)/dv/unit/*/$(UNIT).f) > $(BUILD)/unit/$(UNIT)/files.f
+	cd $(BUILD)/unit/$(UNIT) && $(call SIM_RUN,$(BUILD)/unit/$(UNIT)/files.f,$(SEED),$(UNIT),$(SIM_OPTS),$(UNIT))
 
 elab: filelists
 	@echo "elab: latches, loops, undriven and multiply driven nets"

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# Run the regression list: one line a test, "name seed [known-issue]"
+# Run the regression lists: one line a test, "name seed [known-issue]"; unit:NAME runs a unit testbench
 set -u
-list=$1
+lists=("$@")
 repo=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$repo/build}
 jobs=${JOBS:-$(nproc)}
@@ -12,8 +12,12 @@ mkdir -p "$results"
 # Run one test and record its verdict
 run_one() {
   local name=$1 seed=$2 known=$3
-  local log=$results/${name}_${seed}.log
-  if make -s -C "$repo" sim TEST="$name" SEED="$seed" > "$log" 2>&1 \
+  local log=$results/${name#unit:}_${seed}.log
+  local target="sim TEST=$name"
+  case "$name" in
+    unit:*) name=${name#unit:}; target="unit UNIT=$name" ;;
+  esac
+  if make -s -C "$repo" $target SEED="$seed" > "$log" 2>&1 \
       && grep -q "^TEST $name PASSED" "$log"; then
     echo "PASS $name $seed $known" > "$results/${name}_${seed}.verdict"
     echo "PASS  $name seed $seed"
@@ -26,13 +30,14 @@ run_one() {
 export -f run_one
 export repo results
 
-echo "Running $(grep -cvE '^\s*(#|$)' "$list") tests on $jobs jobs"
-grep -vE '^\s*(#|$)' "$list" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${2:-}"'
+entries=$(cat "${lists[@]}" | grep -vE '^\s*(#|$)')
+total=$(echo "$entries" | grep -c .)
+echo "Running $total tests on $jobs jobs"
+echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${2:-}"'
 
 passed=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^PASS")
 failed=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^FAIL .* [0-9]* $")
 known=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^FAIL .* known-issue$")
-total=$(grep -cvE '^\s*(#|$)' "$list")
 ran=$(ls "$results"/*.verdict 2>/dev/null | wc -l)
 if [ "$ran" -ne "$total" ]; then
   echo "error: $total tests listed but $ran verdicts written"
