@@ -18,7 +18,7 @@ package cha_pkg;
 `else
   localparam int unsigned NUM_REGIONS = 4;
   localparam int unsigned NUM_TRACKERS = 64;
-  localparam int unsigned NUM_VICTIMS = 8;
+  localparam int unsigned NUM_VICTIMS = 24;
   localparam int unsigned SF_SETS = 512;
   localparam int unsigned SF_WAYS = 16;
   localparam int unsigned REGION_CREDITS = 8;
