@@ -15,7 +15,7 @@ RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
-.PHONY: all lint test elab synth sim unit model formal mutants filelists clean
+.PHONY: all lint test vl-build elab synth sim unit model formal mutants filelists clean
 
 all: lint test elab
 
@@ -35,8 +35,24 @@ lint: filelists
 	@echo "lint: slang, formal size"
 	slang -q --top cha_top -DCHA_FORMAL_SIZE -f $(RTL_LIST)
 
+VL_DIR := $(BUILD)/verilator
+VL_OPT ?= -O1
+
+# Poppy runs the unit and top-level lists; Verilator runs the top-level list again
 test: filelists
+	@echo "test: simulator $(SIMULATOR)"
 	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/units.list $(REPO)/dv/tests/tests.list
+	@$(MAKE) -s vl-build
+	@echo "test: Verilator"
+	@SIM_BINARY=$(VL_DIR)/obj_dir/cha_tb_sim bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
+
+vl-build: filelists
+	@mkdir -p $(VL_DIR)
+	@echo "vl-build: testbench and design in Verilator, log in $(VL_DIR)/build.log"
+	@cd $(VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --build-jobs $(NPROC) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+	  -f $(TB_LIST) --top-module cha_tb -o cha_tb_sim > build.log 2>&1 \
+	  || { tail -20 build.log; exit 1; }
 
 sim: filelists
 	@mkdir -p $(BUILD)/sim/$(TEST)_$(SEED)

@@ -199,7 +199,11 @@ the writeback buffer: the memory interface reads both beats through
 which the slot may be reused. ``poison`` sets every poison bit of the line.
 
 ``trk_dbuf_clear[slot]`` clears a slot's byte-valid and poison state when the entry
-is allocated. A slot's bytes are ranked: inbound data (snoop, recall and requester
+is allocated. ``trk_dbuf_poison[slot]`` marks every byte of a slot valid and every
+word poisoned. The tracker raises it when a decision says ``poison`` (the line was
+lost with a failed region), before any requester data can land, so that later
+writes follow the poison rule below instead of being overridden by a blanket
+poison at the memory write. A slot's bytes are ranked: inbound data (snoop, recall and requester
 data) always writes its enabled bytes, memory data writes only bytes not yet
 valid. For poison, a write that is not poisoned clears a 64-bit word's poison bit
 only if it writes all eight bytes of the word, and otherwise the bits are ORed.

@@ -5,7 +5,8 @@ lists=("$@")
 repo=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$repo/build}
 jobs=${JOBS:-$(nproc)}
-results=$build/results
+sim_binary=${SIM_BINARY:-}
+results=$build/results${sim_binary:+_verilator}
 rm -rf "$results"
 mkdir -p "$results"
 
@@ -17,7 +18,11 @@ run_one() {
   case "$name" in
     unit:*) name=${name#unit:}; target="unit UNIT=$name" ;;
   esac
-  if make -s -C "$repo" $target SEED="$seed" > "$log" 2>&1 \
+  local command=(make -s -C "$repo" $target SEED="$seed")
+  if [ -n "$sim_binary" ]; then
+    command=("$sim_binary" +test="$name" +seed="$seed" +case_dir="$repo/dv/tests/cases")
+  fi
+  if timeout 1200 "${command[@]}" > "$log" 2>&1 \
       && grep -q "^TEST $name PASSED" "$log"; then
     echo "PASS $name $seed $known" > "$results/${name}_${seed}.verdict"
     echo "PASS  $name seed $seed"
@@ -28,7 +33,7 @@ run_one() {
   fi
 }
 export -f run_one
-export repo results
+export repo results sim_binary
 
 entries=$(cat "${lists[@]}" | grep -vE '^\s*(#|$)')
 total=$(echo "$entries" | grep -c .)

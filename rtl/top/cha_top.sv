@@ -163,6 +163,7 @@ module cha_top
   logic [NUM_TRACKERS-1:0]              trk_ing_dat_expect;
   cha_port_t [NUM_TRACKERS-1:0]         trk_ing_dat_port;
   logic [NUM_TRACKERS-1:0]              trk_dbuf_clear;
+  logic [NUM_TRACKERS-1:0]              trk_dbuf_poison;
   logic              trk_sf_lkp_valid_c3;
   cha_lookup_t       trk_sf_lkp_c3;
   logic              sf_trk_lkp_ready_c3;
@@ -298,6 +299,7 @@ module cha_top
     .dbuf_trk_beat_slot_q_i   (dbuf_in_beat_slot_q),
     .dbuf_trk_beat_num_q_i    (dbuf_in_beat_num_q),
     .trk_dbuf_clear_o         (trk_dbuf_clear),
+    .trk_dbuf_poison_o        (trk_dbuf_poison),
     .trk_sf_lkp_valid_c3_o    (trk_sf_lkp_valid_c3),
     .trk_sf_lkp_c3_o          (trk_sf_lkp_c3),
     .sf_trk_lkp_ready_c3_i    (sf_trk_lkp_ready_c3),
@@ -438,6 +440,7 @@ module cha_top
     .clk                     (clk),
     .rst_n                   (rst_n),
     .trk_dbuf_clear_i        (trk_dbuf_clear),
+    .trk_dbuf_poison_i       (trk_dbuf_poison),
     .ing_dbuf_wr_valid_q_i   (ing_dbuf_wr_valid_q),
     .ing_dbuf_wr_q_i         (ing_dbuf_wr_q),
     .dbuf_ing_wr_ready_q_o   (dbuf_ing_wr_ready_q),
