@@ -42,6 +42,8 @@ VL_OPT ?= -O1
 test: filelists
 	@echo "test: simulator $(SIMULATOR)"
 	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/units.list $(REPO)/dv/tests/tests.list
+	@echo "test: simulator $(SIMULATOR), formal size"
+	@SIZE=formal bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests_formal_size.list
 	@$(MAKE) -s vl-build
 	@echo "test: Verilator"
 	@SIM_BINARY=$(VL_DIR)/obj_dir/cha_tb_sim bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list

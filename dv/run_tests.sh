@@ -6,7 +6,10 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$repo/build}
 jobs=${JOBS:-$(nproc)}
 sim_binary=${SIM_BINARY:-}
-results=$build/results${sim_binary:+_verilator}
+size=${SIZE:-product}
+results=$build/results${sim_binary:+_verilator}_$size
+size_opts=""
+[ "$size" = formal ] && size_opts="+define+CHA_FORMAL_SIZE"
 rm -rf "$results"
 mkdir -p "$results"
 
@@ -18,7 +21,7 @@ run_one() {
   case "$name" in
     unit:*) name=${name#unit:}; target="unit UNIT=$name" ;;
   esac
-  local command=(make -s -C "$repo" $target SEED="$seed")
+  local command=(make -s -C "$repo" $target SEED="$seed" SIM_OPTS="$size_opts")
   if [ -n "$sim_binary" ]; then
     command=("$sim_binary" +test="$name" +seed="$seed" +case_dir="$repo/dv/tests/cases")
   fi
@@ -33,7 +36,7 @@ run_one() {
   fi
 }
 export -f run_one
-export repo results sim_binary
+export repo results sim_binary size_opts
 
 entries=$(cat "${lists[@]}" | grep -vE '^\s*(#|$)')
 total=$(echo "$entries" | grep -c .)
