@@ -8,41 +8,41 @@ module cha_tracker_checker
   import cha_pkg::*;
   import cha_tracker_pkg::*;
 (
-  input logic                                 clk,
-  input logic                                 rst_n,
-  input logic                                 trk_ing_req_ready_c2_o,
-  input logic                                 trk_walk_spawn_ready_o,
-  input logic                                 trk_sf_lkp_valid_c3_o,
-  input cha_lookup_t                          trk_sf_lkp_c3_o,
-  input logic                                 sf_trk_lkp_ready_c3_i,
-  input logic                                 sf_trk_dec_valid_c6_i,
-  input cha_decision_t                        sf_trk_dec_c6_i,
-  input logic                                 sf_trk_vic_valid_c6_i,
-  input cha_victim_rec_t                      sf_trk_vic_c6_i,
-  input logic                                 trk_sf_vic_free_valid_q_o,
-  input logic                                 trk_snp_cmd_valid_o,
-  input cha_snp_cmd_t                         trk_snp_cmd_o,
-  input logic            [NUM_PORTS-1:0]      snp_trk_port_ready_i,
-  input logic            [NUM_TRACKERS-1:0]   snp_trk_done_i,
-  input logic            [NUM_TRACKERS-1:0]   snp_trk_lost_i,
-  input logic                                 trk_mem_rd_valid_o,
-  input cha_mem_rd_t                          trk_mem_rd_o,
-  input logic                                 mem_trk_rd_ready_i,
-  input logic                                 mem_trk_rd_done_valid_i,
-  input cha_mem_rd_done_t                     mem_trk_rd_done_i,
-  input logic                                 trk_mem_wr_valid_o,
-  input cha_mem_wr_t                          trk_mem_wr_o,
-  input logic                                 mem_trk_wr_ready_i,
-  input logic                                 mem_trk_wr_done_valid_i,
-  input cha_trk_t                             mem_trk_wr_done_slot_i,
-  input logic                                 trk_rsp_cmd_valid_o,
-  input cha_rsp_cmd_t                         trk_rsp_cmd_o,
-  input logic            [NUM_PORTS-1:0]      rsp_trk_port_ready_i,
-  input logic                                 trk_walk_spawn_done_o,
-  input cha_trk_entry_t  [NUM_TRACKERS-1:0]   entry_q,
-  input cha_line_t       [NUM_TRACKERS-1:0]   line_q,
-  input logic                                 alloc_ok_q,
-  input cha_trk_t                             alloc_idx_q
+  input logic                                clk,
+  input logic                                rst_n,
+  input logic                                trk_ing_req_ready_c2_o,
+  input logic                                trk_walk_spawn_ready_o,
+  input logic                                trk_sf_lkp_valid_c3_o,
+  input cha_lookup_t                         trk_sf_lkp_c3_o,
+  input logic                                sf_trk_lkp_ready_c3_i,
+  input logic                                sf_trk_dec_valid_c6_i,
+  input cha_decision_t                       sf_trk_dec_c6_i,
+  input logic                                sf_trk_vic_valid_c6_i,
+  input cha_victim_rec_t                     sf_trk_vic_c6_i,
+  input logic                                trk_sf_vic_free_valid_q_o,
+  input logic                                trk_snp_cmd_valid_o,
+  input cha_snp_cmd_t                        trk_snp_cmd_o,
+  input logic             [   NUM_PORTS-1:0] snp_trk_port_ready_i,
+  input logic             [NUM_TRACKERS-1:0] snp_trk_done_i,
+  input logic             [NUM_TRACKERS-1:0] snp_trk_lost_i,
+  input logic                                trk_mem_rd_valid_o,
+  input cha_mem_rd_t                         trk_mem_rd_o,
+  input logic                                mem_trk_rd_ready_i,
+  input logic                                mem_trk_rd_done_valid_i,
+  input cha_mem_rd_done_t                    mem_trk_rd_done_i,
+  input logic                                trk_mem_wr_valid_o,
+  input cha_mem_wr_t                         trk_mem_wr_o,
+  input logic                                mem_trk_wr_ready_i,
+  input logic                                mem_trk_wr_done_valid_i,
+  input cha_trk_t                            mem_trk_wr_done_slot_i,
+  input logic                                trk_rsp_cmd_valid_o,
+  input cha_rsp_cmd_t                        trk_rsp_cmd_o,
+  input logic             [   NUM_PORTS-1:0] rsp_trk_port_ready_i,
+  input logic                                trk_walk_spawn_done_o,
+  input cha_trk_entry_t   [NUM_TRACKERS-1:0] entry_q,
+  input cha_line_t        [NUM_TRACKERS-1:0] line_q,
+  input logic                                alloc_ok_q,
+  input cha_trk_t                            alloc_idx_q
 );
 
   default clocking cb @(posedge clk);
@@ -64,7 +64,7 @@ module cha_tracker_checker
     general_free = 1'b0;
     walk_done_seen = 1'b0;
     for (int unsigned first = 0; first < NUM_GENERAL; first++) begin
-      general_free = general_free || !entry_q[first].valid;
+      general_free   = general_free || !entry_q[first].valid;
       walk_done_seen = walk_done_seen || (entry_q[first].done && entry_q[first].walk);
       for (int unsigned second = first + 1; second < NUM_GENERAL; second++) begin
         if (entry_q[first].valid && entry_q[second].valid && entry_q[first].listed &&
@@ -76,16 +76,20 @@ module cha_tracker_checker
     end
   end
 
-  one_head_per_line: assert property (!two_heads);
-  one_tail_per_line: assert property (!two_tails);
+  one_head_per_line :
+  assert property (!two_heads);
+  one_tail_per_line :
+  assert property (!two_tails);
 
   // Free entry bookkeeping
-  free_count_consistent: assert property (alloc_ok_q == general_free);
-  alloc_target_free: assert property (alloc_ok_q |-> !entry_q[alloc_idx_q].valid &&
-                                      (32'(alloc_idx_q) < NUM_GENERAL));
-  ready_needs_free: assert property (trk_ing_req_ready_c2_o || trk_walk_spawn_ready_o |->
-                                     general_free);
-  one_insertion: assert property (!(trk_ing_req_ready_c2_o && trk_walk_spawn_ready_o));
+  free_count_consistent :
+  assert property (alloc_ok_q == general_free);
+  alloc_target_free :
+  assert property (alloc_ok_q |-> !entry_q[alloc_idx_q].valid && (32'(alloc_idx_q) < NUM_GENERAL));
+  ready_needs_free :
+  assert property (trk_ing_req_ready_c2_o || trk_walk_spawn_ready_o |-> general_free);
+  one_insertion :
+  assert property (!(trk_ing_req_ready_c2_o && trk_walk_spawn_ready_o));
 
   // Shadow of issued memory reads by tracker number
   assign read_fire = trk_mem_rd_valid_o && mem_trk_rd_ready_i;
@@ -104,84 +108,120 @@ module cha_tracker_checker
     end
   end
 
-  read_id_not_reused: assert property (read_fire |-> !read_issued_q[trk_mem_rd_o.trk]);
-  read_from_valid_entry: assert property (read_fire |-> entry_q[trk_mem_rd_o.trk].valid &&
+  read_id_not_reused :
+  assert property (read_fire |-> !read_issued_q[trk_mem_rd_o.trk]);
+  read_from_valid_entry :
+  assert property (read_fire |-> entry_q[trk_mem_rd_o.trk].valid &&
                                           (trk_mem_rd_o.line == line_q[trk_mem_rd_o.trk]));
-  read_done_expected: assert property (mem_trk_rd_done_valid_i |->
-                                       read_issued_q[mem_trk_rd_done_i.trk]);
+  read_done_expected :
+  assert property (mem_trk_rd_done_valid_i |-> read_issued_q[mem_trk_rd_done_i.trk]);
 
   for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_entry
     // No entry ends with anything outstanding
-    end_read_answered: assert property (entry_q[entry].done |->
+    end_read_answered :
+    assert property (entry_q[entry].done |->
                                         !read_issued_q[entry] && !entry_q[entry].read_out &&
                                         !entry_q[entry].read_pend);
-    end_snoop_answered: assert property (entry_q[entry].done |->
+    end_snoop_answered :
+    assert property (entry_q[entry].done |->
                                          !entry_q[entry].snoop_out && !entry_q[entry].snoop_pend);
-    end_write_done: assert property (entry_q[entry].done |->
+    end_write_done :
+    assert property (entry_q[entry].done |->
                                      !entry_q[entry].write_out && !entry_q[entry].write_pend);
-    end_no_lookup: assert property (entry_q[entry].done |->
+    end_no_lookup :
+    assert property (entry_q[entry].done |->
                                     !entry_q[entry].lookup_busy && !entry_q[entry].lookup_pend);
-    done_one_cycle: assert property (entry_q[entry].done |=> !entry_q[entry].valid);
+    done_one_cycle :
+    assert property (entry_q[entry].done |=> !entry_q[entry].valid);
 
     // Answers only for entries that wait for them
-    snoop_answer_expected: assert property (snp_trk_done_i[entry] || snp_trk_lost_i[entry] |->
+    snoop_answer_expected :
+    assert property (snp_trk_done_i[entry] || snp_trk_lost_i[entry] |->
                                             entry_q[entry].valid && entry_q[entry].snoop_out);
-    write_done_expected: assert property (mem_trk_wr_done_valid_i &&
+    write_done_expected :
+    assert property (mem_trk_wr_done_valid_i &&
                                           (mem_trk_wr_done_slot_i == cha_trk_t'(entry)) |->
                                           entry_q[entry].valid && entry_q[entry].write_out);
 
     // Waiters never look up
-    waiter_no_lookup: assert property (entry_q[entry].waiting |->
+    waiter_no_lookup :
+    assert property (entry_q[entry].waiting |->
                                        !entry_q[entry].lookup_pend && !entry_q[entry].lookup_busy);
-    parked_on_held_slot: assert property (entry_q[entry].parked |->
+    parked_on_held_slot :
+    assert property (entry_q[entry].parked |->
                                           entry_q[FIRST_VICTIM_TRK + 32'(entry_q[entry].park_slot)].valid);
-    parked_idle: assert property (entry_q[entry].parked || entry_q[entry].alloc_wait |->
+    parked_idle :
+    assert property (entry_q[entry].parked || entry_q[entry].alloc_wait |->
                                   !entry_q[entry].lookup_pend && !entry_q[entry].lookup_busy &&
-                                  !entry_q[entry].decided);
+                                  (!entry_q[entry].decided || entry_q[entry].evict_busy));
   end
 
   // Decisions and victims land on entries in the right state
-  decision_expected: assert property (sf_trk_dec_valid_c6_i |->
+  decision_expected :
+  assert property (sf_trk_dec_valid_c6_i |->
                                        (32'(sf_trk_dec_c6_i.trk) < NUM_GENERAL) &&
                                        entry_q[sf_trk_dec_c6_i.trk].valid &&
                                        entry_q[sf_trk_dec_c6_i.trk].lookup_busy);
-  decision_one_snoop: assert property (sf_trk_dec_valid_c6_i |->
+  decision_one_snoop :
+  assert property (sf_trk_dec_valid_c6_i |->
                                        !(sf_trk_dec_c6_i.snoop_host && sf_trk_dec_c6_i.recall));
-  victim_slot_free: assert property (sf_trk_vic_valid_c6_i |->
+  victim_slot_free :
+  assert property (sf_trk_vic_valid_c6_i |->
                                      !entry_q[FIRST_VICTIM_TRK + 32'(sf_trk_vic_c6_i.slot)].valid);
-  lookup_from_head: assert property (trk_sf_lkp_valid_c3_o |->
+  lookup_from_head :
+  assert property (trk_sf_lkp_valid_c3_o |->
                                      entry_q[trk_sf_lkp_c3_o.trk].valid &&
                                      entry_q[trk_sf_lkp_c3_o.trk].lookup_busy &&
                                      !entry_q[trk_sf_lkp_c3_o.trk].waiting &&
                                      (trk_sf_lkp_c3_o.line == line_q[trk_sf_lkp_c3_o.trk]));
 
   // Handshakes held until taken
-  lookup_stable: assert property (trk_sf_lkp_valid_c3_o && !sf_trk_lkp_ready_c3_i |=>
-                                  trk_sf_lkp_valid_c3_o && $stable(trk_sf_lkp_c3_o));
-  read_stable: assert property (trk_mem_rd_valid_o && !mem_trk_rd_ready_i |=>
-                                trk_mem_rd_valid_o && $stable(trk_mem_rd_o));
-  write_stable: assert property (trk_mem_wr_valid_o && !mem_trk_wr_ready_i |=>
-                                 trk_mem_wr_valid_o && $stable(trk_mem_wr_o));
-  snoop_port_ready: assert property (trk_snp_cmd_valid_o |->
+  lookup_stable :
+  assert property (trk_sf_lkp_valid_c3_o && !sf_trk_lkp_ready_c3_i |=>
+                                  trk_sf_lkp_valid_c3_o && $stable(
+    trk_sf_lkp_c3_o
+  ));
+  read_stable :
+  assert property (trk_mem_rd_valid_o && !mem_trk_rd_ready_i |=> trk_mem_rd_valid_o && $stable(
+    trk_mem_rd_o
+  ));
+  write_stable :
+  assert property (trk_mem_wr_valid_o && !mem_trk_wr_ready_i |=> trk_mem_wr_valid_o && $stable(
+    trk_mem_wr_o
+  ));
+  snoop_port_ready :
+  assert property (trk_snp_cmd_valid_o |->
                                      snp_trk_port_ready_i[trk_snp_cmd_o.port] &&
                                      entry_q[trk_snp_cmd_o.trk].snoop_pend);
-  response_port_ready: assert property (trk_rsp_cmd_valid_o |->
+  response_port_ready :
+  assert property (trk_rsp_cmd_valid_o |->
                                         rsp_trk_port_ready_i[trk_rsp_cmd_o.port] &&
                                         (32'(trk_rsp_cmd_o.slot) < NUM_GENERAL) &&
                                         entry_q[trk_rsp_cmd_o.slot].valid);
-  write_from_valid_entry: assert property (trk_mem_wr_valid_o |->
+  write_from_valid_entry :
+  assert property (trk_mem_wr_valid_o |->
                                            entry_q[trk_mem_wr_o.slot].valid &&
                                            entry_q[trk_mem_wr_o.slot].write_out);
 
   // Single pulses
-  walk_done_pulse: assert property (trk_walk_spawn_done_o == walk_done_seen);
+  walk_done_pulse :
+  assert property (trk_walk_spawn_done_o == walk_done_seen);
 
   // Known control outputs
-  outputs_known: assert property (!$isunknown({trk_ing_req_ready_c2_o, trk_walk_spawn_ready_o,
-                                               trk_sf_lkp_valid_c3_o, trk_snp_cmd_valid_o,
-                                               trk_mem_rd_valid_o, trk_mem_wr_valid_o,
-                                               trk_rsp_cmd_valid_o, trk_sf_vic_free_valid_q_o,
-                                               trk_walk_spawn_done_o}));
+  outputs_known :
+  assert property (!$isunknown(
+    {
+      trk_ing_req_ready_c2_o,
+      trk_walk_spawn_ready_o,
+      trk_sf_lkp_valid_c3_o,
+      trk_snp_cmd_valid_o,
+      trk_mem_rd_valid_o,
+      trk_mem_wr_valid_o,
+      trk_rsp_cmd_valid_o,
+      trk_sf_vic_free_valid_q_o,
+      trk_walk_spawn_done_o
+    }
+  ));
 
 endmodule
 

@@ -4,75 +4,76 @@ module cha_tracker
   import cha_pkg::*;
   import cha_tracker_pkg::*;
 (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Requests from the ingress
-  input  logic                                ing_trk_req_valid_c2_i,
-  input  cha_ing_req_t                        ing_trk_req_c2_i,
-  output logic                                trk_ing_req_ready_c2_o,
-  input  logic                                ing_trk_rsp_valid_q_i,
-  input  cha_ing_rsp_t                        ing_trk_rsp_q_i,
-  output logic        [NUM_TRACKERS-1:0]      trk_ing_dat_expect_o,
-  output cha_port_t   [NUM_TRACKERS-1:0]      trk_ing_dat_port_o,
+  input  logic                            ing_trk_req_valid_c2_i,
+  input  cha_ing_req_t                    ing_trk_req_c2_i,
+  output logic                            trk_ing_req_ready_c2_o,
+  input  logic                            ing_trk_rsp_valid_q_i,
+  input  cha_ing_rsp_t                    ing_trk_rsp_q_i,
+  output logic         [NUM_TRACKERS-1:0] trk_ing_dat_expect_o,
+  output cha_port_t    [NUM_TRACKERS-1:0] trk_ing_dat_port_o,
 
   // Data buffer
-  input  logic                                dbuf_trk_beat_valid_q_i,
-  input  cha_trk_t                            dbuf_trk_beat_slot_q_i,
-  input  logic        [BEAT_W-1:0]            dbuf_trk_beat_num_q_i,
-  output logic        [NUM_TRACKERS-1:0]      trk_dbuf_clear_o,
+  input  logic                        dbuf_trk_beat_valid_q_i,
+  input  cha_trk_t                    dbuf_trk_beat_slot_q_i,
+  input  logic     [      BEAT_W-1:0] dbuf_trk_beat_num_q_i,
+  output logic     [NUM_TRACKERS-1:0] trk_dbuf_clear_o,
+  output logic     [NUM_TRACKERS-1:0] trk_dbuf_poison_o,
 
   // Snoop filter
-  output logic                                trk_sf_lkp_valid_c3_o,
-  output cha_lookup_t                         trk_sf_lkp_c3_o,
-  input  logic                                sf_trk_lkp_ready_c3_i,
-  input  logic                                sf_trk_dec_valid_c6_i,
-  input  cha_decision_t                       sf_trk_dec_c6_i,
-  input  logic                                sf_trk_vic_valid_c6_i,
-  input  cha_victim_rec_t                     sf_trk_vic_c6_i,
-  input  logic                                sf_trk_wake_valid_q_i,
-  input  cha_trk_t                            sf_trk_wake_trk_q_i,
-  output logic                                trk_sf_vic_free_valid_q_o,
-  output cha_victim_t                         trk_sf_vic_free_slot_q_o,
+  output logic            trk_sf_lkp_valid_c3_o,
+  output cha_lookup_t     trk_sf_lkp_c3_o,
+  input  logic            sf_trk_lkp_ready_c3_i,
+  input  logic            sf_trk_dec_valid_c6_i,
+  input  cha_decision_t   sf_trk_dec_c6_i,
+  input  logic            sf_trk_vic_valid_c6_i,
+  input  cha_victim_rec_t sf_trk_vic_c6_i,
+  input  logic            sf_trk_wake_valid_q_i,
+  input  cha_trk_t        sf_trk_wake_trk_q_i,
+  output logic            trk_sf_vic_free_valid_q_o,
+  output cha_victim_t     trk_sf_vic_free_slot_q_o,
 
   // Snoop engine
-  output logic                                trk_snp_cmd_valid_o,
-  output cha_snp_cmd_t                        trk_snp_cmd_o,
-  input  logic        [NUM_PORTS-1:0]         snp_trk_port_ready_i,
-  input  logic        [NUM_TRACKERS-1:0]      snp_trk_done_i,
-  input  logic        [NUM_TRACKERS-1:0]      snp_trk_dirty_i,
-  input  logic        [NUM_TRACKERS-1:0]      snp_trk_lost_i,
-  output logic        [NUM_TRACKERS-1:0]      trk_snp_wait_valid_o,
-  output cha_region_t [NUM_TRACKERS-1:0]      trk_snp_wait_region_o,
+  output logic                            trk_snp_cmd_valid_o,
+  output cha_snp_cmd_t                    trk_snp_cmd_o,
+  input  logic         [   NUM_PORTS-1:0] snp_trk_port_ready_i,
+  input  logic         [NUM_TRACKERS-1:0] snp_trk_done_i,
+  input  logic         [NUM_TRACKERS-1:0] snp_trk_dirty_i,
+  input  logic         [NUM_TRACKERS-1:0] snp_trk_lost_i,
+  output logic         [NUM_TRACKERS-1:0] trk_snp_wait_valid_o,
+  output cha_region_t  [NUM_TRACKERS-1:0] trk_snp_wait_region_o,
 
   // Memory interface
-  output logic                                trk_mem_rd_valid_o,
-  output cha_mem_rd_t                         trk_mem_rd_o,
-  input  logic                                mem_trk_rd_ready_i,
-  input  logic                                mem_trk_rd_done_valid_i,
-  input  cha_mem_rd_done_t                    mem_trk_rd_done_i,
-  output logic                                trk_mem_wr_valid_o,
-  output cha_mem_wr_t                         trk_mem_wr_o,
-  input  logic                                mem_trk_wr_ready_i,
-  input  logic                                mem_trk_wr_done_valid_i,
-  input  cha_trk_t                            mem_trk_wr_done_slot_i,
+  output logic             trk_mem_rd_valid_o,
+  output cha_mem_rd_t      trk_mem_rd_o,
+  input  logic             mem_trk_rd_ready_i,
+  input  logic             mem_trk_rd_done_valid_i,
+  input  cha_mem_rd_done_t mem_trk_rd_done_i,
+  output logic             trk_mem_wr_valid_o,
+  output cha_mem_wr_t      trk_mem_wr_o,
+  input  logic             mem_trk_wr_ready_i,
+  input  logic             mem_trk_wr_done_valid_i,
+  input  cha_trk_t         mem_trk_wr_done_slot_i,
 
   // Response unit
-  output logic                                trk_rsp_cmd_valid_o,
-  output cha_rsp_cmd_t                        trk_rsp_cmd_o,
-  input  logic        [NUM_PORTS-1:0]         rsp_trk_port_ready_i,
+  output logic                         trk_rsp_cmd_valid_o,
+  output cha_rsp_cmd_t                 trk_rsp_cmd_o,
+  input  logic         [NUM_PORTS-1:0] rsp_trk_port_ready_i,
 
   // Walk
-  input  logic                                walk_trk_spawn_valid_i,
-  input  cha_spawn_t                          walk_trk_spawn_i,
-  output logic                                trk_walk_spawn_ready_o,
-  output logic                                trk_walk_spawn_done_o,
+  input  logic       walk_trk_spawn_valid_i,
+  input  cha_spawn_t walk_trk_spawn_i,
+  output logic       trk_walk_spawn_ready_o,
+  output logic       trk_walk_spawn_done_o,
 
   // Region control and error log
-  input  logic        [NUM_REGIONS-1:0]       rcm_trk_failed_i,
-  output logic        [NUM_REGIONS-1:0]       trk_rcm_busy_o,
-  output logic                                trk_err_valid_o,
-  output cha_err_rec_t                        trk_err_o
+  input  logic         [NUM_REGIONS-1:0] rcm_trk_failed_i,
+  output logic         [NUM_REGIONS-1:0] trk_rcm_busy_o,
+  output logic                           trk_err_valid_o,
+  output cha_err_rec_t                   trk_err_o
 );
 
   localparam int unsigned GENERAL_IDX_W = (NUM_GENERAL > 1) ? $clog2(NUM_GENERAL) : 1;
@@ -82,7 +83,7 @@ module cha_tracker
   logic           [NUM_TRACKERS-1:0] valid_vec;
   logic           [NUM_TRACKERS-1:0] done_vec;
   logic           [NUM_TRACKERS-1:0] walk_vec;
-  logic           [NUM_GENERAL-1:0]  lookup_pend_vec;
+  logic           [ NUM_GENERAL-1:0] lookup_pend_vec;
   logic           [NUM_TRACKERS-1:0] data_wait_vec;
 
   always_comb begin
@@ -92,23 +93,20 @@ module cha_tracker
       walk_vec[entry] = entry_q[entry].walk;
       data_wait_vec[entry] = entry_q[entry].data_wait;
     end
-    for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
-      lookup_pend_vec[entry] = entry_q[entry].lookup_pend;
-    end
   end
 
   // Request record
-  cha_line_t   [NUM_TRACKERS-1:0] line_q;
-  cha_port_t   [NUM_TRACKERS-1:0] port_q;
-  cha_opcode_e [NUM_TRACKERS-1:0] opcode_q;
+  cha_line_t   [NUM_TRACKERS-1:0]               line_q;
+  cha_port_t   [NUM_TRACKERS-1:0]               port_q;
+  cha_opcode_e [NUM_TRACKERS-1:0]               opcode_q;
   logic        [NUM_TRACKERS-1:0][TXN_ID_W-1:0] txn_id_q;
-  cha_region_t [NUM_TRACKERS-1:0] walk_region_q;
+  cha_region_t [NUM_TRACKERS-1:0]               walk_region_q;
 
   // Port status
-  logic [NUM_PORTS-1:0] port_failed;
-  logic [NUM_PORTS-1:0] port_is_region;
-  logic [NUM_PORTS-1:0] snoop_port_ok;
-  logic [NUM_PORTS-1:0] response_port_ok;
+  logic        [   NUM_PORTS-1:0]               port_failed;
+  logic        [   NUM_PORTS-1:0]               port_is_region;
+  logic        [   NUM_PORTS-1:0]               snoop_port_ok;
+  logic        [   NUM_PORTS-1:0]               response_port_ok;
 
   assign port_is_region = {1'b0, {NUM_REGIONS{1'b1}}};
   assign port_failed = {1'b0, rcm_trk_failed_i};
@@ -136,45 +134,47 @@ module cha_tracker
   // Allocation and insertion
   // ---------------------------------------------------------------------------
 
-  logic                    alloc_ok_q;
-  cha_trk_t                alloc_idx_q;
-  logic                    walk_turn_q;
-  logic                    ing_fire;
-  logic                    walk_fire;
-  logic                    insert_fire;
-  logic                    insert_error;
-  logic                    insert_listed;
-  cha_line_t               insert_line;
-  cha_port_t               insert_port;
-  cha_opcode_e             insert_opcode;
-  logic [TXN_ID_W-1:0]     insert_txn_id;
-  cha_region_t             insert_region;
-  logic [NUM_TRACKERS-1:0] insert_onehot;
-  logic [NUM_TRACKERS-1:0] cam_match;
-  logic                    cam_hit;
-  logic                    insert_lookup;
-  logic [NUM_TRACKERS-1:0] general_mask;
-  logic [NUM_TRACKERS-1:0] free_next;
+  logic                           alloc_ok_q;
+  cha_trk_t                       alloc_idx_q;
+  logic                           walk_turn_q;
+  logic                           ing_fire;
+  logic                           ing_drop;
+  logic                           walk_fire;
+  logic                           insert_fire;
+  logic                           insert_error;
+  logic                           insert_listed;
+  cha_line_t                      insert_line;
+  cha_port_t                      insert_port;
+  cha_opcode_e                    insert_opcode;
+  logic        [    TXN_ID_W-1:0] insert_txn_id;
+  cha_region_t                    insert_region;
+  logic        [NUM_TRACKERS-1:0] insert_onehot;
+  logic        [NUM_TRACKERS-1:0] cam_match;
+  logic                           cam_hit;
+  logic                           insert_lookup;
+  logic        [NUM_TRACKERS-1:0] general_mask;
+  logic        [NUM_TRACKERS-1:0] free_next;
 
   assign trk_ing_req_ready_c2_o = alloc_ok_q && !walk_turn_q;
   assign trk_walk_spawn_ready_o = alloc_ok_q && walk_turn_q;
   assign ing_fire = ing_trk_req_valid_c2_i && trk_ing_req_ready_c2_o;
   assign walk_fire = walk_trk_spawn_valid_i && trk_walk_spawn_ready_o;
-  assign insert_fire = ing_fire || walk_fire;
-  assign insert_error = ing_fire && (ing_trk_req_c2_i.error != ERR_NONE);
+  assign ing_drop = ing_fire && port_failed[ing_trk_req_c2_i.port];
+  assign insert_fire = (ing_fire && !ing_drop) || walk_fire;
+  assign insert_error = ing_fire && !ing_drop && (ing_trk_req_c2_i.error != ERR_NONE);
   assign insert_listed = insert_fire && !insert_error;
 
   // Select the inserted record by the registered turn
   always_comb begin
     if (walk_turn_q) begin
-      insert_line = walk_trk_spawn_i.line;
-      insert_port = region_port(walk_trk_spawn_i.region);
+      insert_line   = walk_trk_spawn_i.line;
+      insert_port   = region_port(walk_trk_spawn_i.region);
       insert_opcode = OP_WALK;
       insert_txn_id = '0;
       insert_region = walk_trk_spawn_i.region;
     end else begin
-      insert_line = ing_trk_req_c2_i.line;
-      insert_port = ing_trk_req_c2_i.port;
+      insert_line   = ing_trk_req_c2_i.line;
+      insert_port   = ing_trk_req_c2_i.port;
       insert_opcode = ing_trk_req_c2_i.opcode;
       insert_txn_id = ing_trk_req_c2_i.txn_id;
       insert_region = '0;
@@ -205,11 +205,11 @@ module cha_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ok_q <= 1'b1;
+      alloc_ok_q  <= 1'b1;
       alloc_idx_q <= '0;
       walk_turn_q <= 1'b0;
     end else begin
-      alloc_ok_q <= (free_next != '0);
+      alloc_ok_q  <= (free_next != '0);
       alloc_idx_q <= first_set(free_next);
       walk_turn_q <= walk_trk_spawn_valid_i && !walk_fire;
     end
@@ -219,15 +219,15 @@ module cha_tracker
   // Victim allocation and search
   // ---------------------------------------------------------------------------
 
-  logic [NUM_TRACKERS-1:0] victim_alloc;
-  cha_port_t               victim_port;
-  logic                    search_valid_q;
-  cha_victim_t             search_slot_q;
-  cha_line_t               search_line_q;
-  logic [NUM_TRACKERS-1:0] search_match;
-  logic                    search_found;
-  cha_trk_t                search_idx;
-  logic [NUM_TRACKERS-1:0] victim_release;
+  logic        [NUM_TRACKERS-1:0] victim_alloc;
+  cha_port_t                      victim_port;
+  logic                           search_valid_q;
+  cha_victim_t                    search_slot_q;
+  cha_line_t                      search_line_q;
+  logic        [NUM_TRACKERS-1:0] search_match;
+  logic                           search_found;
+  cha_trk_t                       search_idx;
+  logic        [NUM_TRACKERS-1:0] victim_release;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
@@ -236,13 +236,14 @@ module cha_tracker
     end
   end
 
-  assign victim_port = sf_trk_vic_c6_i.host_present ? cha_port_t'(HOST_PORT) :
-                                                      region_port(sf_trk_vic_c6_i.owner);
+  assign victim_port = sf_trk_vic_c6_i.host_present ? cha_port_t'(HOST_PORT) : region_port(
+    sf_trk_vic_c6_i.owner
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_valid_q <= 1'b0;
-      search_slot_q <= '0;
+      search_slot_q  <= '0;
     end else begin
       search_valid_q <= sf_trk_vic_valid_c6_i;
       if (sf_trk_vic_valid_c6_i) begin
@@ -267,7 +268,7 @@ module cha_tracker
   end
 
   assign search_found = (search_match != '0);
-  assign search_idx = first_set(search_match);
+  assign search_idx   = first_set(search_match);
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
@@ -299,16 +300,25 @@ module cha_tracker
   // Lookup scheduling
   // ---------------------------------------------------------------------------
 
-  logic                    lookup_valid_q;
-  cha_lookup_t             lookup_q;
-  logic                    lookup_room;
-  logic [NUM_GENERAL-1:0]  lookup_gnt;
-  logic [GENERAL_IDX_W-1:0] lookup_gnt_idx;
-  logic                    lookup_gnt_valid;
-  logic                    lookup_load_pend;
-  logic                    lookup_load_new;
-  logic [NUM_TRACKERS-1:0] lookup_load;
-  cha_trk_t                lookup_pick;
+  logic                            lookup_valid_q;
+  cha_lookup_t                     lookup_q;
+  logic                            lookup_room;
+  logic        [  NUM_GENERAL-1:0] lookup_gnt;
+  logic        [GENERAL_IDX_W-1:0] lookup_gnt_idx;
+  logic                            lookup_gnt_valid;
+  logic                            lookup_load_pend;
+  logic                            lookup_load_new;
+  logic        [ NUM_TRACKERS-1:0] lookup_load;
+  cha_trk_t                        lookup_pick;
+
+  // Send no lookup of an undecided request once its region has failed; it is dropped
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
+      lookup_pend_vec[entry] = entry_q[entry].lookup_pend &&
+                               !(!entry_q[entry].decided && !entry_q[entry].walk &&
+                                 (entry_q[entry].orphan || port_failed[port_q[entry]]));
+    end
+  end
 
   assign lookup_room = !lookup_valid_q || sf_trk_lkp_ready_c3_i;
   assign lookup_load_pend = lookup_room && lookup_gnt_valid;
@@ -346,7 +356,7 @@ module cha_tracker
       lookup_q.trk <= lookup_pick;
       lookup_q.kind <= entry_q[lookup_pick].walk ? LKP_WALK :
                        entry_q[lookup_pick].replay ? LKP_REPLAY : LKP_NEW;
-      lookup_q.opcode <= opcode_q[lookup_pick];
+      lookup_q.opcode <= entry_q[lookup_pick].evict_busy ? OP_EVICT : opcode_q[lookup_pick];
       lookup_q.port <= port_q[lookup_pick];
       lookup_q.walk_region <= walk_region_q[lookup_pick];
       lookup_q.line <= line_q[lookup_pick];
@@ -367,11 +377,11 @@ module cha_tracker
   // Decisions and wakes
   // ---------------------------------------------------------------------------
 
-  cha_decision_t           decision;
-  logic [NUM_TRACKERS-1:0] decision_hit;
-  logic [NUM_TRACKERS-1:0] wake_hit;
-  logic                    victim_free_valid_q;
-  cha_victim_t             victim_free_slot_q;
+  cha_decision_t                    decision;
+  logic          [NUM_TRACKERS-1:0] decision_hit;
+  logic          [NUM_TRACKERS-1:0] wake_hit;
+  logic                             victim_free_valid_q;
+  cha_victim_t                      victim_free_slot_q;
 
   assign decision = sf_trk_dec_c6_i;
   always_comb begin
@@ -385,19 +395,19 @@ module cha_tracker
   // Action schedulers
   // ---------------------------------------------------------------------------
 
-  logic [NUM_TRACKERS-1:0] snoops_done;
-  logic [NUM_TRACKERS-1:0] reads_done;
-  logic [NUM_TRACKERS-1:0] response_ready;
-  logic [NUM_TRACKERS-1:0] snoop_req;
-  logic [NUM_TRACKERS-1:0] write_req;
-  logic [NUM_TRACKERS-1:0] ack_armed;
+  logic         [NUM_TRACKERS-1:0] snoops_done;
+  logic         [NUM_TRACKERS-1:0] reads_done;
+  logic         [NUM_TRACKERS-1:0] response_ready;
+  logic         [NUM_TRACKERS-1:0] snoop_req;
+  logic         [NUM_TRACKERS-1:0] write_req;
+  logic         [NUM_TRACKERS-1:0] ack_armed;
 
   cha_snp_cmd_t [NUM_TRACKERS-1:0] snoop_payload;
   cha_mem_wr_t  [NUM_TRACKERS-1:0] write_payload;
-  cha_mem_rd_t  [NUM_GENERAL-1:0]  read_payload;
-  cha_rsp_cmd_t [NUM_GENERAL-1:0]  response_payload;
-  logic         [NUM_GENERAL-1:0]  read_req;
-  logic         [NUM_GENERAL-1:0]  response_req;
+  cha_mem_rd_t  [ NUM_GENERAL-1:0] read_payload;
+  cha_rsp_cmd_t [ NUM_GENERAL-1:0] response_payload;
+  logic         [ NUM_GENERAL-1:0] read_req;
+  logic         [ NUM_GENERAL-1:0] response_req;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
@@ -465,12 +475,12 @@ module cha_tracker
   );
 
   // Memory reads, with the decision presented directly when the queue is empty
-  logic                   read_inject_valid;
-  cha_mem_rd_t            read_inject;
-  logic                   read_inject_taken;
-  logic [NUM_GENERAL-1:0] read_load;
-  logic                   read_take_unused;
-  logic [NUM_TRACKERS-1:0] read_load_all;
+  logic                           read_inject_valid;
+  cha_mem_rd_t                    read_inject;
+  logic                           read_inject_taken;
+  logic        [ NUM_GENERAL-1:0] read_load;
+  logic                           read_take_unused;
+  logic        [NUM_TRACKERS-1:0] read_load_all;
 
   assign read_inject_valid = sf_trk_dec_valid_c6_i && decision.read_mem &&
                              !decision.park && !decision.alloc_wait;
@@ -565,11 +575,11 @@ module cha_tracker
   // Acknowledges
   // ---------------------------------------------------------------------------
 
-  logic                    rsp_is_snoop;
-  logic                    ack_ok;
-  logic [NUM_TRACKERS-1:0] ack_hit;
-  logic                    err_valid_q;
-  cha_err_rec_t            err_q;
+  logic                            rsp_is_snoop;
+  logic                            ack_ok;
+  logic         [NUM_TRACKERS-1:0] ack_hit;
+  logic                            err_valid_q;
+  cha_err_rec_t                    err_q;
 
   assign rsp_is_snoop = (ing_trk_rsp_q_i.opcode == RSP_SNP_ACK) ||
                         (ing_trk_rsp_q_i.opcode == RSP_SNP_ACK_DATA);
@@ -594,7 +604,9 @@ module cha_tracker
       if (ing_trk_rsp_valid_q_i && !rsp_is_snoop && !ack_ok) begin
         err_q.code <= ERR_UNEXP_RSP;
         err_q.port <= ing_trk_rsp_q_i.port;
-        err_q.addr <= entry_q[ing_trk_rsp_q_i.trk].valid ? line_addr(line_q[ing_trk_rsp_q_i.trk]) : '0;
+        err_q.addr <= entry_q[ing_trk_rsp_q_i.trk].valid ? line_addr(
+          line_q[ing_trk_rsp_q_i.trk]
+        ) : '0;
         err_q.txn_id <= TXN_ID_W'(ing_trk_rsp_q_i.trk);
       end
     end
@@ -607,16 +619,16 @@ module cha_tracker
   // End of a transaction
   // ---------------------------------------------------------------------------
 
-  logic [NUM_TRACKERS-1:0] end_ready;
-  logic [NUM_TRACKERS-1:0] end_grant;
-  logic [NUM_GENERAL-1:0]  walk_end_gnt;
+  logic [ NUM_TRACKERS-1:0] end_ready;
+  logic [ NUM_TRACKERS-1:0] end_grant;
+  logic [  NUM_GENERAL-1:0] walk_end_gnt;
   logic [GENERAL_IDX_W-1:0] walk_end_idx_unused;
-  logic                    walk_end_valid;
-  logic [NUM_VICTIMS-1:0]  victim_end_gnt;
-  logic [VICTIM_W-1:0]     victim_end_idx;
-  logic                    victim_end_valid;
-  logic                    walk_done_q;
-  logic [NUM_TRACKERS-1:0] list_wake;
+  logic                     walk_end_valid;
+  logic [  NUM_VICTIMS-1:0] victim_end_gnt;
+  logic [     VICTIM_W-1:0] victim_end_idx;
+  logic                     victim_end_valid;
+  logic                     walk_done_q;
+  logic [ NUM_TRACKERS-1:0] list_wake;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
@@ -625,6 +637,8 @@ module cha_tracker
                          reads_done[entry] && !entry_q[entry].datareq_pend && !entry_q[entry].data_pend &&
                          !entry_q[entry].comp_pend && !entry_q[entry].data_wait && !entry_q[entry].write_pend &&
                          !entry_q[entry].write_out && !entry_q[entry].ack_wait && !entry_q[entry].lookup_busy &&
+                         !entry_q[entry].lookup_pend && !entry_q[entry].evict_pend &&
+                         !entry_q[entry].evict_busy &&
                          !entry_q[entry].victim_search && !entry_q[entry].victim_wait;
     end
   end
@@ -642,17 +656,23 @@ module cha_tracker
     .gnt_valid_o(walk_end_valid)
   );
 
-  cha_rr_arb #(
-    .N(NUM_VICTIMS)
-  ) u_victim_end_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req_i      (end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK]),
-    .advance_i  (1'b1),
-    .gnt_o      (victim_end_gnt),
-    .gnt_idx_o  (victim_end_idx),
-    .gnt_valid_o(victim_end_valid)
-  );
+  if (NUM_VICTIMS > 1) begin : g_victim_end_arb
+    cha_rr_arb #(
+      .N(NUM_VICTIMS)
+    ) u_victim_end_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK]),
+      .advance_i  (1'b1),
+      .gnt_o      (victim_end_gnt),
+      .gnt_idx_o  (victim_end_idx),
+      .gnt_valid_o(victim_end_valid)
+    );
+  end else begin : g_victim_end_single
+    assign victim_end_gnt = end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK];
+    assign victim_end_idx = '0;
+    assign victim_end_valid = end_ready[FIRST_VICTIM_TRK];
+  end
 
   always_comb begin
     end_grant = end_ready & general_mask & ~walk_vec;
@@ -696,49 +716,50 @@ module cha_tracker
     cha_tracker_entry #(
       .GENERAL(entry < NUM_GENERAL)
     ) u_entry (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .insert_i             (insert_onehot[entry]),
-      .insert_error_i       (insert_error),
-      .insert_walk_i        (walk_fire),
-      .insert_wait_i        (cam_hit),
-      .insert_lookup_i      (insert_lookup && !lookup_load_new),
-      .insert_lookup_busy_i (lookup_load_new),
-      .insert_opcode_i      (insert_opcode),
-      .append_i             (cam_hit && cam_match[entry]),
-      .append_next_i        (alloc_idx_q),
-      .victim_alloc_i       (victim_alloc[entry]),
-      .victim_snoop_i       (sf_trk_vic_c6_i.host_present || sf_trk_vic_c6_i.owner_valid),
-      .victim_port_i        (victim_port),
-      .search_done_i        (search_valid_q && (FIRST_VICTIM_TRK + 32'(search_slot_q) == entry)),
-      .search_found_i       (search_found),
-      .search_idx_i         (search_idx),
-      .victim_release_i     (victim_release[entry]),
-      .lookup_load_i        (lookup_load[entry] && !insert_onehot[entry]),
-      .list_wake_i          (list_wake[entry]),
-      .wake_i               (wake_hit[entry]),
-      .free_valid_i         (victim_free_valid_q),
-      .free_slot_i          (victim_free_slot_q),
-      .decision_i           (decision_hit[entry]),
-      .decision_rec_i       (decision),
-      .read_inject_taken_i  (read_inject_taken),
-      .snoop_take_i         (snoop_take && (trk_snp_cmd_o.trk == cha_trk_t'(entry))),
-      .snoop_done_i         (snp_trk_done_i[entry]),
-      .snoop_dirty_i        (snp_trk_dirty_i[entry]),
-      .snoop_lost_i         (snp_trk_lost_i[entry]),
-      .read_load_i          (read_load_all[entry]),
-      .read_done_i          (read_done[entry]),
-      .response_take_i      (response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
-      .response_kind_i      (trk_rsp_cmd_o.kind),
-      .beat_i               (dbuf_trk_beat_valid_q_i && (dbuf_trk_beat_slot_q_i == cha_trk_t'(entry))),
-      .beat_num_i           (dbuf_trk_beat_num_q_i),
-      .write_load_i         (write_load[entry]),
-      .write_done_i         (mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))),
-      .ack_i                (ack_hit[entry]),
-      .requester_failed_i   (port_failed[port_q[entry]]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .insert_i(insert_onehot[entry]),
+      .insert_error_i(insert_error),
+      .insert_walk_i(walk_fire),
+      .insert_wait_i(cam_hit),
+      .insert_lookup_i(insert_lookup && !lookup_load_new),
+      .insert_lookup_busy_i(lookup_load_new),
+      .insert_opcode_i(insert_opcode),
+      .read_own_i(opcode_q[entry] == OP_READ_OWN),
+      .append_i(cam_hit && cam_match[entry]),
+      .append_next_i(alloc_idx_q),
+      .victim_alloc_i(victim_alloc[entry]),
+      .victim_snoop_i(sf_trk_vic_c6_i.host_present || sf_trk_vic_c6_i.owner_valid),
+      .victim_port_i(victim_port),
+      .search_done_i(search_valid_q && (FIRST_VICTIM_TRK + 32'(search_slot_q) == entry)),
+      .search_found_i(search_found),
+      .search_idx_i(search_idx),
+      .victim_release_i(victim_release[entry]),
+      .lookup_load_i(lookup_load[entry] && !insert_onehot[entry]),
+      .list_wake_i(list_wake[entry]),
+      .wake_i(wake_hit[entry]),
+      .free_valid_i(victim_free_valid_q),
+      .free_slot_i(victim_free_slot_q),
+      .decision_i(decision_hit[entry]),
+      .decision_rec_i(decision),
+      .read_inject_taken_i(read_inject_taken),
+      .snoop_take_i(snoop_take && (trk_snp_cmd_o.trk == cha_trk_t'(entry))),
+      .snoop_done_i(snp_trk_done_i[entry]),
+      .snoop_dirty_i(snp_trk_dirty_i[entry]),
+      .snoop_lost_i(snp_trk_lost_i[entry]),
+      .read_load_i(read_load_all[entry]),
+      .read_done_i(read_done[entry]),
+      .response_take_i(response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
+      .response_kind_i(trk_rsp_cmd_o.kind),
+      .beat_i(dbuf_trk_beat_valid_q_i && (dbuf_trk_beat_slot_q_i == cha_trk_t'(entry))),
+      .beat_num_i(dbuf_trk_beat_num_q_i),
+      .write_load_i(write_load[entry]),
+      .write_done_i(mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))),
+      .ack_i(ack_hit[entry]),
+      .requester_failed_i(port_failed[port_q[entry]]),
       .snoop_target_failed_i(port_failed[entry_q[entry].snoop_port]),
-      .end_i                (end_grant[entry]),
-      .entry_o              (entry_q[entry])
+      .end_i(end_grant[entry]),
+      .entry_o(entry_q[entry])
     );
   end
 
@@ -757,8 +778,16 @@ module cha_tracker
   end
 
   assign trk_dbuf_clear_o = clear_q;
+
+  // Poison the slot of a line lost with a failed region in its decision cycle, ahead of any data
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      trk_dbuf_poison_o[entry] = decision_hit[entry] && decision.poison && !decision.park &&
+                                 !decision.alloc_wait;
+    end
+  end
   assign trk_ing_dat_expect_o = data_wait_vec;
-  assign trk_ing_dat_port_o = port_q;
+  assign trk_ing_dat_port_o   = port_q;
 
   // Waits on a requester region: write data, the acknowledge, or a blocked response
   always_comb begin

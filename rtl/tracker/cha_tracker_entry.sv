@@ -6,57 +6,58 @@ module cha_tracker_entry
 #(
   parameter bit GENERAL = 1'b1
 ) (
-  input  logic            clk,
-  input  logic            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // Start of a request, walk or victim transaction
-  input  logic            insert_i,
-  input  logic            insert_error_i,
-  input  logic            insert_walk_i,
-  input  logic            insert_wait_i,
-  input  logic            insert_lookup_i,
-  input  logic            insert_lookup_busy_i,
-  input  cha_opcode_e     insert_opcode_i,
-  input  logic            append_i,
-  input  cha_trk_t        append_next_i,
-  input  logic            victim_alloc_i,
-  input  logic            victim_snoop_i,
-  input  cha_port_t       victim_port_i,
+  input logic        insert_i,
+  input logic        insert_error_i,
+  input logic        insert_walk_i,
+  input logic        insert_wait_i,
+  input logic        insert_lookup_i,
+  input logic        insert_lookup_busy_i,
+  input cha_opcode_e insert_opcode_i,
+  input logic        read_own_i,
+  input logic        append_i,
+  input cha_trk_t    append_next_i,
+  input logic        victim_alloc_i,
+  input logic        victim_snoop_i,
+  input cha_port_t   victim_port_i,
 
   // Victim search and wait
-  input  logic            search_done_i,
-  input  logic            search_found_i,
-  input  cha_trk_t        search_idx_i,
-  input  logic            victim_release_i,
+  input logic     search_done_i,
+  input logic     search_found_i,
+  input cha_trk_t search_idx_i,
+  input logic     victim_release_i,
 
   // Lookup and decision
-  input  logic            lookup_load_i,
-  input  logic            list_wake_i,
-  input  logic            wake_i,
-  input  logic            free_valid_i,
-  input  cha_victim_t     free_slot_i,
-  input  logic            decision_i,
-  input  cha_decision_t   decision_rec_i,
-  input  logic            read_inject_taken_i,
+  input logic          lookup_load_i,
+  input logic          list_wake_i,
+  input logic          wake_i,
+  input logic          free_valid_i,
+  input cha_victim_t   free_slot_i,
+  input logic          decision_i,
+  input cha_decision_t decision_rec_i,
+  input logic          read_inject_taken_i,
 
   // Actions
-  input  logic            snoop_take_i,
-  input  logic            snoop_done_i,
-  input  logic            snoop_dirty_i,
-  input  logic            snoop_lost_i,
-  input  logic            read_load_i,
-  input  logic            read_done_i,
-  input  logic            response_take_i,
-  input  cha_rsp_kind_e   response_kind_i,
-  input  logic            beat_i,
-  input  logic [BEAT_W-1:0] beat_num_i,
-  input  logic            write_load_i,
-  input  logic            write_done_i,
-  input  logic            ack_i,
-  input  logic            requester_failed_i,
-  input  logic            snoop_target_failed_i,
-  input  logic            end_i,
-  output cha_trk_entry_t  entry_o
+  input  logic                        snoop_take_i,
+  input  logic                        snoop_done_i,
+  input  logic                        snoop_dirty_i,
+  input  logic                        snoop_lost_i,
+  input  logic                        read_load_i,
+  input  logic                        read_done_i,
+  input  logic                        response_take_i,
+  input  cha_rsp_kind_e               response_kind_i,
+  input  logic                        beat_i,
+  input  logic           [BEAT_W-1:0] beat_num_i,
+  input  logic                        write_load_i,
+  input  logic                        write_done_i,
+  input  logic                        ack_i,
+  input  logic                        requester_failed_i,
+  input  logic                        snoop_target_failed_i,
+  input  logic                        end_i,
+  output cha_trk_entry_t              entry_o
 );
 
   localparam logic [BEATS-1:0] ALL_BEATS = '1;
@@ -66,9 +67,9 @@ module cha_tracker_entry
   logic           decision_active;
   logic           decision_empty;
   logic           data_answer;
-  logic           unused_decision_trk;
+  logic           unused_decision_fields;
 
-  assign unused_decision_trk = ^decision_rec_i.trk;
+  assign unused_decision_fields = ^{decision_rec_i.trk, decision_rec_i.poison};
 
   assign decision_active = decision_rec_i.snoop_host || decision_rec_i.recall ||
                            decision_rec_i.read_mem || decision_rec_i.data_request ||
@@ -148,7 +149,7 @@ module cha_tracker_entry
     // Allocation FIFO wake, which may come with or before the alloc-wait decision
     if (wake_i) begin
       if (entry_q.alloc_wait) begin
-        entry_d.alloc_wait = 1'b0;
+        entry_d.alloc_wait  = 1'b0;
         entry_d.lookup_pend = 1'b1;
       end else begin
         entry_d.early_wake = 1'b1;
@@ -163,9 +164,13 @@ module cha_tracker_entry
 
     // Decision. A park on the slot freed in this cycle looks up again at once,
     // because the free pulse that would wake it is already gone.
+    // An evict lookup ends the transaction whatever it returns. A park is not
+    // waited for, because the victim tracker of that slot waits for this entry.
     if (decision_i) begin
       entry_d.lookup_busy = 1'b0;
-      if (decision_rec_i.park) begin
+      if (entry_q.evict_busy) begin
+        entry_d.evict_busy = 1'b0;
+      end else if (decision_rec_i.park) begin
         entry_d.replay = 1'b1;
         if (free_valid_i && (decision_rec_i.park_slot == free_slot_i)) begin
           entry_d.lookup_pend = 1'b1;
@@ -197,18 +202,20 @@ module cha_tracker_entry
         entry_d.grant = decision_rec_i.grant;
         entry_d.write_pend = decision_rec_i.write_mem;
         entry_d.ack_wait = decision_rec_i.wait_ack;
-        entry_d.poison = entry_q.poison || decision_rec_i.poison;
       end
     end
 
     // Snoop or recall queued, answered or lost
     if (snoop_take_i) begin
       entry_d.snoop_pend = 1'b0;
-      entry_d.snoop_out = 1'b1;
+      entry_d.snoop_out  = 1'b1;
     end
     if (snoop_done_i) begin
       entry_d.snoop_out = 1'b0;
-      if (snoop_dirty_i) entry_d.write_pend = 1'b1;
+      if (snoop_dirty_i) begin
+        entry_d.write_pend = 1'b1;
+        entry_d.dirty = 1'b1;
+      end
     end
     if (snoop_lost_i) begin
       entry_d.snoop_out = 1'b0;
@@ -219,7 +226,7 @@ module cha_tracker_entry
     // Memory read queued and returned
     if (read_load_i) begin
       entry_d.read_pend = 1'b0;
-      entry_d.read_out = 1'b1;
+      entry_d.read_out  = 1'b1;
     end
     if (read_done_i) begin
       entry_d.read_out = 1'b0;
@@ -234,7 +241,7 @@ module cha_tracker_entry
           entry_d.beats = '0;
         end
         RSPK_DATA: entry_d.data_pend = 1'b0;
-        default: entry_d.comp_pend = 1'b0;
+        default:   entry_d.comp_pend = 1'b0;
       endcase
     end
 
@@ -249,7 +256,7 @@ module cha_tracker_entry
     // Write copy queued and complete
     if (write_load_i) begin
       entry_d.write_pend = 1'b0;
-      entry_d.write_out = 1'b1;
+      entry_d.write_out  = 1'b1;
     end
     if (write_done_i) begin
       entry_d.write_out = 1'b0;
@@ -260,19 +267,49 @@ module cha_tracker_entry
       entry_d.ack_wait = 1'b0;
     end
 
-    // Failed requester region: drop what its request is still owed, poison what it owed
+    // Failed requester region. Answers to it are dropped. A write whose data
+    // request is still unsent is cancelled and copies only collected snoop data,
+    // while one already waiting for its data writes a poisoned line. A read-own
+    // whose data never left clears the region's ownership with an evict lookup.
     if (GENERAL && entry_q.valid && !entry_q.walk && requester_failed_i) begin
       entry_d.orphan = 1'b1;
     end
     if (entry_d.orphan) begin
-      if (entry_d.datareq_pend || entry_d.data_wait) begin
+      if (entry_d.data_wait) begin
         entry_d.poison = 1'b1;
+      end
+      if (entry_d.datareq_pend) begin
+        entry_d.write_pend = entry_d.dirty;
+      end
+      if (read_own_i && entry_d.data_pend) begin
+        entry_d.evict_pend = 1'b1;
       end
       entry_d.datareq_pend = 1'b0;
       entry_d.data_pend = 1'b0;
       entry_d.comp_pend = 1'b0;
       entry_d.data_wait = 1'b0;
       entry_d.ack_wait = 1'b0;
+    end
+
+    // Drop an undecided request of a failed region once it heads its line. The
+    // filter cancels its allocation wait too, so no wake will come for it.
+    if (entry_q.orphan && !entry_q.decided && !entry_q.waiting && !entry_q.lookup_busy &&
+        (entry_q.lookup_pend || entry_q.parked || entry_q.alloc_wait)) begin
+      entry_d.decided = 1'b1;
+      entry_d.lookup_pend = 1'b0;
+      entry_d.parked = 1'b0;
+      entry_d.alloc_wait = 1'b0;
+      entry_d.early_wake = 1'b0;
+    end
+
+    // Evict lookup once everything else has finished
+    if (entry_q.evict_pend && !entry_q.lookup_pend && !entry_q.lookup_busy &&
+        !entry_q.snoop_pend && !entry_q.snoop_out && !entry_q.read_pend && !entry_q.read_out &&
+        !entry_q.write_pend && !entry_q.write_out) begin
+      entry_d.evict_pend = 1'b0;
+      entry_d.evict_busy = 1'b1;
+      entry_d.replay = 1'b1;
+      entry_d.lookup_pend = 1'b1;
     end
 
     // Failed snoop target before the snoop was queued

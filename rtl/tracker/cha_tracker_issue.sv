@@ -23,8 +23,8 @@ module cha_tracker_issue #(
 
   logic             valid_q;
   T                 data_q;
-  logic [N-1:0]     pick_req;
-  logic [N-1:0]     pick_gnt;
+  logic [    N-1:0] pick_req;
+  logic [    N-1:0] pick_gnt;
   logic [IDX_W-1:0] pick_idx;
   logic             pick_valid;
   logic             hold_reg;
