@@ -116,8 +116,7 @@ module cha_data_buffer_checker
     assert property (!(rd_en[bank] && wr_en[bank] && (rd_slot[bank] == wr_slot[bank])));
     mem_fills_only_empty_bytes :
     assert property (mem_wr_gnt[bank] |->
-                                                 ((wr_bytes[bank] & byte_valid_q[wr_slot[bank]][bank]) ==
-                                                  '0));
+                     ((wr_bytes[bank] & byte_valid_q[wr_slot[bank]][bank]) == '0));
   end
 
   // Bounded waits for every writer and reader

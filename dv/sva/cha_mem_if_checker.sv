@@ -175,7 +175,8 @@ module cha_mem_if_checker
   // Burst shape
   ar_shape :
   assert property (axi_ar_valid_o |-> (axi_ar_o.len == AXI_LINE_LEN) &&
-                             (axi_ar_o.size == AXI_BEAT_SIZE) && (axi_ar_o.burst == AXI_BURST_INCR) &&
+                             (axi_ar_o.size == AXI_BEAT_SIZE) &&
+                             (axi_ar_o.burst == AXI_BURST_INCR) &&
                              (axi_ar_o.addr[OFFSET_W-1:0] == '0));
   aw_shape :
   assert property (axi_aw_valid_o |-> (axi_aw_o.id == AXI_WRITE_ID) &&
@@ -201,11 +202,13 @@ module cha_mem_if_checker
   r_last_flag :
   assert property (axi_r_valid_i |-> (axi_r_i.last == r_last));
 
-  // Memory data enables every byte and the data buffer ranks it; a write that enables no byte
-  // only adds poison
+  // Enable every byte of memory data, or none for the mark after the last beat of a failed read
   dbuf_wr_bytes :
   assert property (mem_dbuf_wr_valid_o |-> (mem_dbuf_wr_o.byte_en == '1) ||
-                   ((mem_dbuf_wr_o.byte_en == '0) && (mem_dbuf_wr_o.poison == '1)));
+                   (mem_dbuf_wr_o.byte_en == '0));
+  mark_after_last :
+  assert property (mem_dbuf_wr_valid_o && dbuf_mem_wr_ready_i && (mem_dbuf_wr_o.byte_en == '0) |->
+                   (mem_dbuf_wr_o.beat == BEAT_W'(BEATS - 1)));
 
   // Writes
   copy_done_known :
@@ -236,9 +239,35 @@ module cha_mem_if_checker
   // Errors are logged with a memory code
   err_code :
   assert property (mem_err_valid_o |-> (mem_err_o.code == ERR_MEM_RRESP) ||
-                             (mem_err_o.code == ERR_MEM_BRESP) || (mem_err_o.code == ERR_MEM_POISON));
+                             (mem_err_o.code == ERR_MEM_BRESP) ||
+                             (mem_err_o.code == ERR_MEM_POISON));
   reg_error_logged :
   assert property (mem_reg_error_o |-> mem_err_valid_o && (mem_err_o.code != ERR_MEM_POISON));
+
+  // Queues inside the unit never overflow
+  read_queue_room :
+  assert property (u_read_queue.queue_push |-> u_read_queue.unused_queue_push_ready);
+  hold_queue_room :
+  assert property (u_read_queue.hold_push |-> u_read_queue.unused_hold_push_ready);
+  read_inflight_count :
+  assert property (int'(u_read_queue.inflight_q) <= MEM_READS);
+  order_room :
+  assert property (u_wb_buffer.copy_alloc |-> u_wb_buffer.unused_order_push_ready);
+  issued_count :
+  assert property (int'(u_wb_buffer.issued_count_q) <= WB_ISSUED);
+
+  // A copy goes into one unissued entry, and never into the one being sent
+  merge_unique :
+  assert property ($onehot0(u_wb_buffer.merge_match));
+  copy_target_unissued :
+  assert property (u_wb_buffer.copy_load |->
+                   !(u_wb_buffer.entry_valid_q[u_wb_buffer.copy_target] &&
+                     u_wb_buffer.entry_issued_q[u_wb_buffer.copy_target]));
+  issue_not_busy :
+  assert property (u_wb_buffer.issue_select |-> !u_wb_buffer.entry_busy[u_wb_buffer.order_head]);
+  wb_no_read_during_write :
+  assert property (!(u_wb_buffer.w_read && u_wb_buffer.fill_valid &&
+                     ({u_wb_buffer.wpend_head, u_wb_buffer.w_beat_q} == u_wb_buffer.fill_addr)));
 
   // Known control outputs
   outputs_known :

@@ -12,6 +12,8 @@ module cha_response_checker
   input cha_trk_t                            rsp_dbuf_rd_slot_o,
   input logic              [     BEAT_W-1:0] rsp_dbuf_rd_beat_o,
   input logic                                dbuf_rsp_rd_ready_i,
+  input logic                                dbuf_rsp_rd_data_valid_i,
+  input logic              [  NUM_PORTS-1:0] data_push,
   input logic              [  NUM_PORTS-1:0] port_rsp_valid_o,
   input logic              [  NUM_PORTS-1:0] port_rsp_ready_i,
   input cha_rsp_t          [  NUM_PORTS-1:0] port_rsp_o,
@@ -57,7 +59,7 @@ module cha_response_checker
     rsp_dbuf_rd_beat_o
   ));
 
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check_port
     logic                           cmd_take;
     logic                           rsp_fire;
     logic                           dat_fire;
@@ -142,16 +144,26 @@ module cha_response_checker
     assert property (rsp_fire && port_rsp_o[port].error |-> (port_rsp_o[port].grant == GRANT_NONE));
     order_bound :
     assert property (int'(count_q) <= ORDER_DEPTH);
+
+    // Queues of the port never overflow
+    cmd_room :
+    assert property (cmd_take && !failed[port] |-> g_port[port].unused_cmd_push_ready);
+    data_room :
+    assert property (data_push[port] && !failed[port] |-> g_port[port].unused_data_push_ready);
   end
 
   // An idle region has nothing to send
-  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_check_region
     idle_quiet :
     assert property (rsp_rcm_idle_o[region] |-> !port_rsp_valid_o[region] &&
                                  !port_dat_valid_o[region]);
     idle_failed :
     assert property (failed[region] [* 4] |-> rsp_rcm_idle_o[region]);
   end
+
+  // Read data follows each data buffer read
+  dbuf_rd_returns :
+  assert property (rsp_dbuf_rd_valid_o && dbuf_rsp_rd_ready_i |=> dbuf_rsp_rd_data_valid_i);
 
   // Known control outputs
   outputs_known :

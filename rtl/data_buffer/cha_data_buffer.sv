@@ -8,6 +8,7 @@ module cha_data_buffer
   input logic                    clk,
   input logic                    rst_n,
   input logic [NUM_TRACKERS-1:0] trk_dbuf_clear_i,
+  input logic [NUM_TRACKERS-1:0] trk_dbuf_poison_i,
 
   // Writers
   input  logic         ing_dbuf_wr_valid_q_i,
@@ -37,6 +38,8 @@ module cha_data_buffer
   output cha_dbuf_rd_t              dbuf_mem_rd_data_o
 );
 
+  localparam int unsigned ING_COUNT_W = $clog2(ING_DEPTH + 1);
+
   // Clear a clean word only when it is written whole, otherwise OR in the new poison
   function automatic logic [POISON_W-1:0] merge_poison(
     logic [POISON_W-1:0] old_poison, logic [POISON_W-1:0] new_poison, logic [BE_W-1:0] byte_mask);
@@ -44,6 +47,14 @@ module cha_data_buffer
     for (int unsigned word = 0; word < POISON_W; word++) begin
       if ((byte_mask[word*8+:8] == '1) && !new_poison[word]) result[word] = 1'b0;
       else result[word] = old_poison[word] | new_poison[word];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [POISON_W-1:0] filled_words(logic [BE_W-1:0] byte_mask);
+    logic [POISON_W-1:0] result;
+    for (int unsigned word = 0; word < POISON_W; word++) begin
+      result[word] = (byte_mask[word*8+:8] != '0);
     end
     return result;
   endfunction
@@ -57,15 +68,15 @@ module cha_data_buffer
   endfunction
 
   // Byte-valid and poison state
-  logic         [       NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] byte_valid_q;
-  logic         [       NUM_TRACKERS-1:0][BEATS-1:0][POISON_W-1:0] poison_q;
+  logic         [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] byte_valid_q;
+  logic         [NUM_TRACKERS-1:0][BEATS-1:0][POISON_W-1:0] poison_q;
 
   // Ingress writes wait in a short FIFO
-  logic                                                            ing_valid;
-  cha_dbuf_wr_t                                                    ing_head;
-  logic                                                            ing_pop;
+  logic                                                     ing_valid;
+  cha_dbuf_wr_t                                             ing_head;
+  logic                                                     ing_pop;
 
-  logic         [$clog2(ING_DEPTH+1)-1:0]                          unused_ingress_count;
+  logic         [ ING_COUNT_W-1:0]                          unused_ingress_count;
 
   cha_fifo #(
     .T    (cha_dbuf_wr_t),
@@ -151,10 +162,14 @@ module cha_data_buffer
       wr_en[bank] = ing_wr_gnt[bank] || mem_wr_gnt[bank];
       wr_slot[bank] = mem_wr_gnt[bank] ? mem_dbuf_wr_i.slot : ing_head.slot;
       // Memory data fills only bytes that no requester or snoop data has written
+      // A slot poisoned in this cycle counts as full already
       wr_bytes[bank] = mem_wr_gnt[bank] ?
-                       (mem_dbuf_wr_i.byte_en & ~byte_valid_q[mem_dbuf_wr_i.slot][bank]) :
+                       (mem_dbuf_wr_i.byte_en & ~byte_valid_q[mem_dbuf_wr_i.slot][bank] &
+                        ~{BE_W{trk_dbuf_poison_i[mem_dbuf_wr_i.slot]}}) :
                        ing_head.byte_en;
-      wr_poison[bank] = mem_wr_gnt[bank] ? mem_dbuf_wr_i.poison : ing_head.poison;
+      // Memory poison enters only the words that memory data fills
+      wr_poison[bank] = mem_wr_gnt[bank] ? (mem_dbuf_wr_i.poison & filled_words(wr_bytes[bank])) :
+        ing_head.poison;
       wr_data[bank] = mem_wr_gnt[bank] ? mem_dbuf_wr_i.data : ing_head.data;
     end
   end
@@ -174,6 +189,39 @@ module cha_data_buffer
     end
   end
 
+  // Note memory read errors per slot
+  // A memory write that enables no byte marks the slot's read as failed. The line then goes to
+  // the requester with every poison bit set, while a copy to memory keeps its own poison bits.
+  logic [NUM_TRACKERS-1:0] read_error_q;
+  logic                    mark_write;
+
+  assign mark_write = mem_dbuf_wr_valid_i && dbuf_mem_wr_ready_o && (mem_dbuf_wr_i.byte_en == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_error_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NUM_TRACKERS; slot++) begin
+        if (trk_dbuf_clear_i[slot]) begin
+          read_error_q[slot] <= 1'b0;
+        end else if (mark_write && (mem_dbuf_wr_i.slot == cha_trk_t'(slot))) begin
+          read_error_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Poison a lost line as a whole before later writes land on it
+  logic [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] slot_valid;
+  logic [NUM_TRACKERS-1:0][BEATS-1:0][POISON_W-1:0] slot_poison;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NUM_TRACKERS; slot++) begin
+      slot_valid[slot]  = trk_dbuf_poison_i[slot] ? '1 : byte_valid_q[slot];
+      slot_poison[slot] = trk_dbuf_poison_i[slot] ? '1 : poison_q[slot];
+    end
+  end
+
   // Update byte-valid and poison
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,10 +234,13 @@ module cha_data_buffer
             byte_valid_q[slot][bank] <= '0;
             poison_q[slot][bank] <= '0;
           end else if (wr_en[bank] && (wr_slot[bank] == cha_trk_t'(slot))) begin
-            byte_valid_q[slot][bank] <= byte_valid_q[slot][bank] | wr_bytes[bank];
+            byte_valid_q[slot][bank] <= slot_valid[slot][bank] | wr_bytes[bank];
             poison_q[slot][bank] <= merge_poison(
-              poison_q[slot][bank], wr_poison[bank], wr_bytes[bank]
+              slot_poison[slot][bank], wr_poison[bank], wr_bytes[bank]
             );
+          end else if (trk_dbuf_poison_i[slot]) begin
+            byte_valid_q[slot][bank] <= '1;
+            poison_q[slot][bank] <= '1;
           end
         end
       end
@@ -258,7 +309,8 @@ module cha_data_buffer
     if (rsp_rd_fire) begin
       rsp_rd_bank_q <= rsp_dbuf_rd_beat_i;
       rsp_rd_valid_bytes_q <= byte_valid_q[rsp_dbuf_rd_slot_i][rsp_dbuf_rd_beat_i];
-      rsp_rd_poison_q <= poison_q[rsp_dbuf_rd_slot_i][rsp_dbuf_rd_beat_i];
+      rsp_rd_poison_q <= poison_q[rsp_dbuf_rd_slot_i][rsp_dbuf_rd_beat_i] |
+                         {POISON_W{read_error_q[rsp_dbuf_rd_slot_i]}};
     end
     if (mem_rd_fire) begin
       mem_rd_bank_q <= mem_dbuf_rd_beat_i;

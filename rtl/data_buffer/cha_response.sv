@@ -3,9 +3,8 @@
 module cha_response
   import cha_pkg::*;
 #(
-  parameter int unsigned CMD_DEPTH = 4,
-  parameter int unsigned DATA_DEPTH = 4,
-  parameter int unsigned HOST_DATA_DEPTH = 5
+  parameter int unsigned CMD_DEPTH  = 4,
+  parameter int unsigned DATA_DEPTH = 5
 ) (
   input logic clk,
   input logic rst_n,
@@ -48,6 +47,17 @@ module cha_response
     logic                poison;
     cha_trk_t            slot;
   } beat_cmd_t;
+
+  // Queue beats without their constant fields, which are added at the port
+  typedef struct packed {
+    logic [TXN_ID_W-1:0] txn_id;
+    cha_trk_t            slot;
+    logic [BEAT_W-1:0]   beat;
+    cha_grant_e          grant;
+    logic                error;
+    logic [POISON_W-1:0] poison;
+    logic [DATA_W-1:0]   data;
+  } out_beat_t;
 
   // Gate closed and failed regions
   logic [NUM_PORTS-1:0] port_present;
@@ -94,22 +104,22 @@ module cha_response
   logic         [NUM_PORTS-1:0] data_valid;
   logic         [NUM_PORTS-1:0] data_push;
   logic         [NUM_PORTS-1:0] beats_pending;
-  cha_dat_t                     return_beat;
+  out_beat_t                    return_beat;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    localparam int unsigned PORT_DATA_DEPTH = (port == HOST_PORT) ? HOST_DATA_DEPTH : DATA_DEPTH;
-    localparam int unsigned DATA_COUNT_W = $clog2(PORT_DATA_DEPTH + 1);
+    localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1);
 
-    logic                    cmd_push;
-    logic [ CMD_COUNT_W-1:0] cmd_count;
-    logic [ CMD_COUNT_W-1:0] cmd_count_next;
-    logic [DATA_COUNT_W-1:0] data_count;
-    logic                    rsp_fire;
-    logic                    data_fire;
-    logic                    return_here;
-    logic                    engine_here;
-    logic                    unused_cmd_push_ready;
-    logic                    unused_data_push_ready;
+    logic                         cmd_push;
+    logic      [ CMD_COUNT_W-1:0] cmd_count;
+    logic      [ CMD_COUNT_W-1:0] cmd_count_next;
+    logic      [DATA_COUNT_W-1:0] data_count;
+    logic                         rsp_fire;
+    logic                         data_fire;
+    logic                         return_here;
+    logic                         engine_here;
+    out_beat_t                    data_head;
+    logic                         unused_cmd_push_ready;
+    logic                         unused_data_push_ready;
 
     assign cmd_push = trk_rsp_cmd_valid_i && (trk_rsp_cmd_i.port == cha_port_t'(port));
 
@@ -146,8 +156,9 @@ module cha_response
     assign return_here = return_valid_q && (return_port_q == cha_port_t'(port));
     assign beats_pending[port] = data_valid[port] || return_here || engine_here;
     assign rsp_fire = rsp_valid_q[port] && port_rsp_ready_i[port] && port_present[port];
-    assign rsp_load[port] = cmd_valid[port] && (cmd_head[port].kind != RSPK_DATA) && !beats_pending[port] &&
-                      (!rsp_valid_q[port] || rsp_fire);
+    assign rsp_load[port] = cmd_valid[port] && (cmd_head[port].kind != RSPK_DATA) &&
+                            !beats_pending[port] && (!rsp_valid_q[port] || rsp_fire);
+
     // Start the next line of this port as the engine reads the last beat of the previous one,
     // if both lines fit in the data queue
     assign engine_here = engine_valid_q && (engine_port_q == cha_port_t'(port));
@@ -156,7 +167,7 @@ module cha_response
                                   !(engine_here && !(engine_step && engine_last)) &&
                                   (data_count + DATA_COUNT_W'(return_here) +
                                    DATA_COUNT_W'(engine_here) <=
-                                   DATA_COUNT_W'(PORT_DATA_DEPTH - BEATS));
+                                   DATA_COUNT_W'(DATA_DEPTH - BEATS));
     assign cmd_pop[port] = rsp_load[port] || engine_grant[port];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -188,8 +199,8 @@ module cha_response
     assign data_fire = port_dat_valid_o[port] && port_dat_ready_i[port];
 
     cha_fifo #(
-      .T    (cha_dat_t),
-      .DEPTH(PORT_DATA_DEPTH)
+      .T    (out_beat_t),
+      .DEPTH(DATA_DEPTH)
     ) u_data (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -199,18 +210,27 @@ module cha_response
       .push_data_i (return_beat),
       .pop_valid_o (data_valid[port]),
       .pop_ready_i (data_fire),
-      .pop_data_o  (port_dat_o[port]),
+      .pop_data_o  (data_head),
       .count_o     (data_count)
     );
 
     assign port_dat_valid_o[port] = data_valid[port] && port_present[port];
+    assign port_dat_o[port].txn_id = data_head.txn_id;
+    assign port_dat_o[port].trk_id = TXN_ID_W'(data_head.slot);
+    assign port_dat_o[port].beat = data_head.beat;
+    assign port_dat_o[port].grant = data_head.grant;
+    assign port_dat_o[port].error = data_head.error;
+    assign port_dat_o[port].epoch = '0;
+    assign port_dat_o[port].byte_en = '1;
+    assign port_dat_o[port].poison = data_head.poison;
+    assign port_dat_o[port].data = data_head.data;
   end
 
   assign rsp_trk_port_ready_o = cmd_ready_q;
 
   // Pick the next data line
-  logic [NUM_PORTS-1:0] unused_engine_grant;
-  logic                 unused_engine_grant_valid;
+  logic [NUM_PORTS-1:0] engine_pick;
+  logic                 unused_engine_pick_valid;
 
   cha_rr_arb #(
     .N(NUM_PORTS)
@@ -219,21 +239,24 @@ module cha_response
     .rst_n      (rst_n),
     .req_i      (engine_request),
     .advance_i  (engine_load),
-    .gnt_o      (unused_engine_grant),
+    .gnt_o      (engine_pick),
     .gnt_idx_o  (engine_grant_port),
-    .gnt_valid_o(unused_engine_grant_valid)
+    .gnt_valid_o(unused_engine_pick_valid)
   );
 
   assign engine_last = (engine_beat_q == BEAT_W'(BEATS - 1));
   assign engine_step = engine_valid_q && (engine_cmd_q.error || dbuf_rsp_rd_ready_i);
   assign engine_load = (engine_request != '0) && (!engine_valid_q || (engine_step && engine_last));
 
-  assign engine_head = cmd_head[engine_grant_port];
-
+  // Select the picked head with the one-hot grant, which never points past the last port
   always_comb begin
-    engine_grant = '0;
-    if (engine_load) engine_grant[engine_grant_port] = 1'b1;
+    engine_head = '0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (engine_pick[port]) engine_head = cmd_head[port];
+    end
   end
+
+  assign engine_grant = engine_load ? engine_pick : '0;
 
   // Read both beats of the line in turn
   // An error line reads nothing and makes its beats here.
@@ -281,10 +304,8 @@ module cha_response
   // Build the outbound beat
   always_comb begin
     return_beat.txn_id = return_cmd_q.txn_id;
-    return_beat.trk_id = TXN_ID_W'(return_cmd_q.slot);
-    return_beat.beat = return_beat_q;
-    return_beat.epoch = '0;
-    return_beat.byte_en = '1;
+    return_beat.slot   = return_cmd_q.slot;
+    return_beat.beat   = return_beat_q;
     if (return_cmd_q.error) begin
       return_beat.grant  = GRANT_NONE;
       return_beat.error  = 1'b1;

@@ -58,6 +58,10 @@ module cha_mem_if
 );
 
   localparam int unsigned R_DEPTH = 2;
+  localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
+  localparam int unsigned PROBES = 2;
+  localparam int unsigned PROBE_NEW = 0;
+  localparam int unsigned PROBE_HOLD = 1;
   localparam int unsigned CLEAR_W = $clog2(SF_SETS + 1);
 
   typedef struct packed {
@@ -65,7 +69,7 @@ module cha_mem_if
     logic [BEAT_W-1:0]   beat;
     logic                last;
     logic                error;
-    logic                repoison;
+    logic                mark;
     logic [POISON_W-1:0] poison;
     logic [DATA_W-1:0]   data;
   } r_beat_t;
@@ -88,7 +92,7 @@ module cha_mem_if
   // Queue reads and drive AR
   cha_line_t new_probe_line;
   cha_line_t hold_probe_line;
-  logic [1:0] probe_hit;
+  logic [PROBES-1:0] probe_hit;
   logic r_retire;
 
   cha_mem_read_queue u_read_queue (
@@ -98,9 +102,9 @@ module cha_mem_if
     .rd_i             (trk_mem_rd_i),
     .rd_ready_o       (mem_trk_rd_ready_o),
     .new_probe_line_o (new_probe_line),
-    .new_probe_hit_i  (probe_hit[0]),
+    .new_probe_hit_i  (probe_hit[PROBE_NEW]),
     .hold_probe_line_o(hold_probe_line),
-    .hold_probe_hit_i (probe_hit[1]),
+    .hold_probe_hit_i (probe_hit[PROBE_HOLD]),
     .rd_retire_i      (r_retire),
     .ar_valid_o       (axi_ar_valid_o),
     .ar_ready_i       (axi_ar_ready_i),
@@ -121,7 +125,6 @@ module cha_mem_if
   // Count R beats per ID
   logic     [NUM_TRACKERS-1:0][BEAT_W-1:0] r_count_q;
   logic     [NUM_TRACKERS-1:0]             r_error_q;
-  logic     [NUM_TRACKERS-1:0]             r_clean_q;
   logic                                    r_line_error;
   cha_trk_t                                r_trk;
   logic                                    r_fire;
@@ -144,11 +147,9 @@ module cha_mem_if
     if (!rst_n) begin
       r_count_q <= '0;
       r_error_q <= '0;
-      r_clean_q <= '0;
     end else if (r_fire) begin
       r_count_q[r_trk] <= r_last ? '0 : r_count_q[r_trk] + 1'b1;
       r_error_q[r_trk] <= !r_last && r_line_error;
-      r_clean_q[r_trk] <= !r_last && (r_clean_q[r_trk] || !r_line_error);
     end
   end
 
@@ -156,24 +157,22 @@ module cha_mem_if
   assign r_push.beat = r_count_q[r_trk];
   assign r_push.last = r_last;
   assign r_push.error = r_line_error;
-  assign r_push.repoison = r_last && r_line_error && r_clean_q[r_trk];
-  assign r_push.poison = r_line_error ? '1 : axi_r_i.poison;
+  assign r_push.mark = r_last && r_line_error;
+  assign r_push.poison = r_beat_error ? '1 : axi_r_i.poison;
   assign r_push.data = axi_r_i.data;
 
   // Buffer R beats ahead of the data buffer
   // RREADY comes from registers alone, so it never waits on the data buffer arbitration.
-  logic                            r_pop_valid;
-  r_beat_t                         r_head;
-  logic                            r_room;
-  logic                            r_log;
-  logic                            r_log_room;
-  logic                            r_pop;
-  logic                            r_write_fire;
-  logic                            repoison_q;
-  logic    [           BEAT_W-1:0] repoison_beat_q;
-  logic                            repoison_last;
+  logic                    r_pop_valid;
+  r_beat_t                 r_head;
+  logic                    r_room;
+  logic                    r_log;
+  logic                    r_log_room;
+  logic                    r_pop;
+  logic                    r_write_fire;
+  logic                    mark_q;
 
-  logic    [$clog2(R_DEPTH+1)-1:0] unused_r_count;
+  logic    [R_COUNT_W-1:0] unused_r_count;
 
   cha_fifo #(
     .T    (r_beat_t),
@@ -193,26 +192,24 @@ module cha_mem_if
 
   assign axi_r_ready_o = r_room && r_log_room && port_open_q;
 
-  // Poison the earlier beats again when an error shows only in a later beat
-  // The extra writes enable no bytes, so they only OR every poison bit into those beats.
+  // Mark the slot after the last beat of a read with an RRESP error
+  // The mark is a write that enables no byte. The data buffer then sends the line to the
+  // requester fully poisoned, while a copy to memory keeps the line's own poison bits.
   assign r_write_fire = r_pop_valid && dbuf_mem_wr_ready_i;
-  assign repoison_last = (repoison_beat_q == BEAT_W'(BEATS - 2));
-  assign r_pop = r_write_fire && (repoison_q ? repoison_last : !r_head.repoison);
+  assign r_pop = r_write_fire && (mark_q || !r_head.mark);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      repoison_q <= 1'b0;
-      repoison_beat_q <= '0;
+      mark_q <= 1'b0;
     end else if (r_write_fire) begin
-      repoison_q <= repoison_q ? !repoison_last : r_head.repoison;
-      repoison_beat_q <= repoison_q ? repoison_beat_q + 1'b1 : '0;
+      mark_q <= !mark_q && r_head.mark;
     end
   end
 
   assign mem_dbuf_wr_valid_o = r_pop_valid;
   assign mem_dbuf_wr_o.slot = r_head.trk;
-  assign mem_dbuf_wr_o.beat = repoison_q ? repoison_beat_q : r_head.beat;
-  assign mem_dbuf_wr_o.byte_en = repoison_q ? '0 : '1;
+  assign mem_dbuf_wr_o.beat = r_head.beat;
+  assign mem_dbuf_wr_o.byte_en = mark_q ? '0 : '1;
   assign mem_dbuf_wr_o.poison = r_head.poison;
   assign mem_dbuf_wr_o.data = r_head.data;
 
@@ -233,11 +230,18 @@ module cha_mem_if
   end
 
   // Buffer and issue writes
-  logic      b_allow;
-  logic      b_error_valid;
-  cha_line_t b_error_line;
+  logic                   b_allow;
+  logic                   b_error_valid;
+  cha_line_t              b_error_line;
 
-  cha_mem_wb_buffer u_wb_buffer (
+  cha_line_t [PROBES-1:0] probe_line;
+
+  assign probe_line[PROBE_NEW]  = new_probe_line;
+  assign probe_line[PROBE_HOLD] = hold_probe_line;
+
+  cha_mem_wb_buffer #(
+    .PROBES(PROBES)
+  ) u_wb_buffer (
     .clk                 (clk),
     .rst_n               (rst_n),
     .wr_valid_i          (trk_mem_wr_valid_i),
@@ -263,7 +267,7 @@ module cha_mem_if
     .b_allow_i           (b_allow),
     .b_error_valid_o     (b_error_valid),
     .b_error_line_o      (b_error_line),
-    .probe_line_i        ({hold_probe_line, new_probe_line}),
+    .probe_line_i        (probe_line),
     .probe_hit_o         (probe_hit)
   );
 

@@ -77,7 +77,8 @@ module cha_mem_read_queue
   assign issue_queue = ar_free && ar_room && !issue_hold && queue_pop_valid;
   assign issue_stage = ar_free && ar_room && !issue_hold && !queue_pop_valid && stage_valid_q &&
                        !stage_hazard_q;
-  assign direct_ok = ar_free && ar_room && !issue_hold && !queue_pop_valid && !stage_valid_q;
+  assign direct_ok = ar_free && ar_room && !issue_hold && !queue_pop_valid &&
+                     !(stage_valid_q && !stage_hazard_q);
   assign issue_direct = direct_ok && rd_fire && !new_probe_hit_i;
   assign ar_load = issue_hold || issue_queue || issue_stage || issue_direct;
 
@@ -94,8 +95,8 @@ module cha_mem_read_queue
       stage_valid_q  <= 1'b0;
       stage_hazard_q <= 1'b0;
     end else begin
-      stage_valid_q  <= rd_fire && !issue_direct;
-      stage_hazard_q <= new_probe_hit_i;
+      stage_valid_q <= rd_fire && !issue_direct;
+      if (rd_fire) stage_hazard_q <= new_probe_hit_i;
     end
   end
 

@@ -3,8 +3,9 @@
 module cha_mem_wb_buffer
   import cha_pkg::*;
 #(
-  parameter int unsigned REQ_DEPTH   = 2,
-  parameter int unsigned WPEND_DEPTH = 4
+  parameter int unsigned REQ_DEPTH = 2,
+  parameter int unsigned WPEND_DEPTH = 4,
+  parameter int unsigned PROBES = 2
 ) (
   input logic clk,
   input logic rst_n,
@@ -42,10 +43,13 @@ module cha_mem_wb_buffer
   output cha_line_t   b_error_line_o,
 
   // Line probes for read-after-write
-  input  cha_line_t [1:0] probe_line_i,
-  output logic      [1:0] probe_hit_o
+  input  cha_line_t [PROBES-1:0] probe_line_i,
+  output logic      [PROBES-1:0] probe_hit_o
 );
 
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam int unsigned ORDER_COUNT_W = $clog2(WB_LINES + 1);
+  localparam int unsigned WPEND_COUNT_W = $clog2(WPEND_DEPTH + 1);
   localparam int unsigned ENTRY_W = (WB_LINES > 1) ? $clog2(WB_LINES) : 1;
   localparam int unsigned ISSUED_W = (WB_ISSUED > 1) ? $clog2(WB_ISSUED) : 1;
   localparam int unsigned ISSUED_COUNT_W = $clog2(WB_ISSUED + 1);
@@ -74,19 +78,19 @@ module cha_mem_wb_buffer
   endfunction
 
   // Entry state
-  logic        [           WB_LINES-1:0]                          entry_valid_q;
-  logic        [           WB_LINES-1:0]                          entry_issued_q;
-  cha_line_t   [           WB_LINES-1:0]                          entry_line_q;
-  logic        [           WB_LINES-1:0][BEATS-1:0][    BE_W-1:0] entry_strb_q;
-  logic        [           WB_LINES-1:0][BEATS-1:0][POISON_W-1:0] entry_poison_q;
-  logic        [           WB_LINES-1:0]                          entry_busy;
+  logic        [   WB_LINES-1:0]                          entry_valid_q;
+  logic        [   WB_LINES-1:0]                          entry_issued_q;
+  cha_line_t   [   WB_LINES-1:0]                          entry_line_q;
+  logic        [   WB_LINES-1:0][BEATS-1:0][    BE_W-1:0] entry_strb_q;
+  logic        [   WB_LINES-1:0][BEATS-1:0][POISON_W-1:0] entry_poison_q;
+  logic        [   WB_LINES-1:0]                          entry_busy;
 
   // Queue copy requests
-  logic                                                           req_pop_valid;
-  logic                                                           req_pop;
-  cha_mem_wr_t                                                    req_head;
+  logic                                                   req_pop_valid;
+  logic                                                   req_pop;
+  cha_mem_wr_t                                            req_head;
 
-  logic        [$clog2(REQ_DEPTH+1)-1:0]                          unused_request_count;
+  logic        [REQ_COUNT_W-1:0]                          unused_request_count;
 
   cha_fifo #(
     .T    (cha_mem_wr_t),
@@ -236,15 +240,15 @@ module cha_mem_wb_buffer
   end
 
   // Issue entries in allocation order
-  logic                          order_pop;
-  logic                          issue_select;
-  logic                          aw_valid_q;
-  logic                          aw_free;
-  logic                          issued_full;
-  logic                          wpend_push_ready;
+  logic                     order_pop;
+  logic                     issue_select;
+  logic                     aw_valid_q;
+  logic                     aw_free;
+  logic                     issued_full;
+  logic                     wpend_push_ready;
 
-  logic                          unused_order_push_ready;
-  logic [$clog2(WB_LINES+1)-1:0] unused_order_count;
+  logic                     unused_order_push_ready;
+  logic [ORDER_COUNT_W-1:0] unused_order_count;
 
   cha_fifo #(
     .T    (entry_t),
@@ -298,7 +302,7 @@ module cha_mem_wb_buffer
     end
   end
 
-  // Clear strobes and poison as the entry frees, so that an allocation need not
+  // Clear strobes and poison as the entry frees, which keeps them off the allocation path
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_strb_q   <= '0;
@@ -343,20 +347,20 @@ module cha_mem_wb_buffer
   assign aw_valid_o = aw_valid_q;
 
   // Send the W beats of issued entries
-  logic                               wpend_valid;
-  logic                               wpend_pop;
-  entry_t                             wpend_head;
-  logic   [               BEAT_W-1:0] w_beat_q;
-  logic                               w_valid_q;
-  logic                               w_read;
-  logic                               w_fire;
-  entry_t                             w_entry_q;
-  logic                               w_last_q;
-  logic   [                 BE_W-1:0] w_strb_q;
-  logic   [             POISON_W-1:0] w_poison_q;
-  logic   [               DATA_W-1:0] ram_rd_data;
+  logic                       wpend_valid;
+  logic                       wpend_pop;
+  entry_t                     wpend_head;
+  logic   [       BEAT_W-1:0] w_beat_q;
+  logic                       w_valid_q;
+  logic                       w_read;
+  logic                       w_fire;
+  entry_t                     w_entry_q;
+  logic                       w_last_q;
+  logic   [         BE_W-1:0] w_strb_q;
+  logic   [     POISON_W-1:0] w_poison_q;
+  logic   [       DATA_W-1:0] ram_rd_data;
 
-  logic   [$clog2(WPEND_DEPTH+1)-1:0] unused_wpend_count;
+  logic   [WPEND_COUNT_W-1:0] unused_wpend_count;
 
   cha_fifo #(
     .T    (entry_t),
@@ -433,8 +437,9 @@ module cha_mem_wb_buffer
   endfunction
 
   assign issued_full = (issued_count_q == ISSUED_COUNT_W'(WB_ISSUED));
+  // Take a B with no write outstanding without effect, to keep the table whole
   assign b_ready_o = b_allow_i;
-  assign b_fire = b_valid_i && b_ready_o;
+  assign b_fire = b_valid_i && b_ready_o && (issued_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,7 +471,7 @@ module cha_mem_wb_buffer
 
   // Probe every pending write of a line
   always_comb begin
-    for (int unsigned probe = 0; probe < 2; probe++) begin
+    for (int unsigned probe = 0; probe < PROBES; probe++) begin
       probe_hit_o[probe] = req_pop_valid && (req_head.line == probe_line_i[probe]);
       for (int unsigned entry = 0; entry < WB_LINES; entry++) begin
         if (entry_valid_q[entry] && (entry_line_q[entry] == probe_line_i[probe])) begin
