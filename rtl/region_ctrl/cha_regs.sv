@@ -214,7 +214,7 @@ module cha_regs
         ADDR_CONFIG: begin
           read_value[3:0]   = 4'(NUM_REGIONS);
           read_value[11:4]  = 8'(NUM_TRACKERS);
-          read_value[15:12] = 4'(NUM_VICTIMS);
+          read_value[19:12] = 8'(NUM_VICTIMS);
         end
         ADDR_TIMEOUT: begin
           read_value[TIMEOUT_W-1:0] = timeout_q;
