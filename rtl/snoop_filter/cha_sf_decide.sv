@@ -50,8 +50,9 @@ module cha_sf_decide
     new_owner = entry_i.owner;
     host_present_o = present;
 
-    // Lose a line owned by a failed region
-    if (owner_failed && (lkp_i.opcode != OP_WALK)) begin
+    // Lose a line owned by a failed region, unless the owner itself says it is clean
+    if (owner_failed && (lkp_i.opcode != OP_WALK)
+        && !((lkp_i.opcode == OP_EVICT) && owned_by_requester)) begin
       action_o.poison = 1'b1;
       action_o.write_mem = 1'b1;
       new_owner_valid = 1'b0;

@@ -277,7 +277,6 @@ module cha_snoop_filter
   );
 
   // Allocation and victim slot
-  logic                         walk_op;
   logic                         need_alloc;
   logic                         need_slot;
   logic                         slot_grant;
@@ -296,7 +295,6 @@ module cha_snoop_filter
   cha_sf_entry_t                new_entry;
   logic            [PLRU_W-1:0] plru_next;
 
-  assign walk_op = (c5_lkp_q.opcode == OP_WALK);
   assign need_alloc = !vic_hit && !hit_any && track;
   assign need_slot = need_alloc && !free_any;
   assign wait_alloc = c5_lkp_valid && need_slot && !slot_grant && wait_room;
@@ -339,11 +337,9 @@ module cha_snoop_filter
   always_comb begin
     decision = '0;
     decision.trk = c5_lkp_q.trk;
-    if (vic_hit && !walk_op) begin
+    if (vic_hit) begin
       decision.park = park_ok;
       decision.park_slot = park_ok ? vic_slot : '0;
-    end else if (vic_hit) begin
-      decision.park = 1'b0;
     end else if (need_slot && !slot_grant) begin
       // A full allocation queue sends the request back empty, as a replay
       decision.alloc_wait = wait_room;
