@@ -1,0 +1,141 @@
+// Region wrapper port driver
+
+module cha_tb_region
+  import cha_pkg::*;
+  import cha_tb_pkg::*;
+#(
+    parameter int unsigned REGION = 0
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    output logic                   req_valid_o,
+    output cha_req_t               req_o,
+    input  logic                   credit_i,
+    input  logic     [EPOCH_W-1:0] epoch_i,
+    input  logic                   snp_valid_i,
+    output logic                   snp_ready_o,
+    input  cha_snp_t               snp_i,
+    output logic                   rsp_in_valid_o,
+    input  logic                   rsp_in_ready_i,
+    output cha_rsp_t               rsp_in_o,
+    input  logic                   rsp_out_valid_i,
+    output logic                   rsp_out_ready_o,
+    input  cha_rsp_t               rsp_out_i,
+    output logic                   dat_in_valid_o,
+    input  logic                   dat_in_ready_i,
+    output cha_dat_t               dat_in_o,
+    input  logic                   dat_out_valid_i,
+    output logic                   dat_out_ready_o,
+    input  cha_dat_t               dat_out_i
+);
+
+  logic [EPOCH_W-1:0] epoch_q;
+  int rsp_index;
+  int dat_index;
+  cha_rsp_t rsp_next;
+  cha_dat_t dat_next;
+  cha_req_t req_next;
+  bit force_request;
+  cha_req_t forced_request;
+
+  initial begin
+    req_valid_o = 1'b0;
+    req_o = '0;
+    snp_ready_o = 1'b0;
+    rsp_in_valid_o = 1'b0;
+    rsp_in_o = '0;
+    rsp_out_ready_o = 1'b0;
+    dat_in_valid_o = 1'b0;
+    dat_in_o = '0;
+    dat_out_ready_o = 1'b0;
+    epoch_q = '0;
+    force_request = 0;
+  end
+
+  // Send one request with no credit and the given epoch, for drop tests
+  task automatic send_forced(cha_req_t req);
+    forced_request = req;
+    force_request  = 1;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_o <= 1'b0;
+      snp_ready_o <= 1'b0;
+      rsp_in_valid_o <= 1'b0;
+      rsp_out_ready_o <= 1'b0;
+      dat_in_valid_o <= 1'b0;
+      dat_out_ready_o <= 1'b0;
+      epoch_q <= '0;
+      if (region[REGION] != null) region[REGION].reset();
+    end else begin
+      // Credits: zero on an epoch change, then count this cycle's pulse
+      if (epoch_i != epoch_q) region[REGION].credits = 0;
+      epoch_q <= epoch_i;
+      if (credit_i) begin
+        region[REGION].credits++;
+        region[REGION].credit_pulses++;
+      end
+      if (region[REGION].credits > REGION_CREDITS)
+        fail($sformatf(
+             "region %0d holds %0d credits, more than %0d",
+             REGION,
+             region[REGION].credits,
+             REGION_CREDITS
+             ));
+
+      // Take what the home sent
+      if (!region[REGION].vanish) begin
+        if (snp_valid_i && snp_ready_o) region[REGION].on_snoop(snp_i);
+        if (rsp_out_valid_i && rsp_out_ready_o) region[REGION].on_rsp(rsp_out_i);
+        if (dat_out_valid_i && dat_out_ready_o) region[REGION].on_dat(dat_out_i);
+      end
+
+      // Retire what the home took
+      if (rsp_in_valid_o && rsp_in_ready_i) region[REGION].rsp_q.delete(rsp_index);
+      if (dat_in_valid_o && dat_in_ready_i) region[REGION].dat_q.delete(dat_index);
+
+      region[REGION].random_step();
+
+      // Send a request only with a credit; every message carries the current epoch
+      if (force_request) begin
+        req_valid_o <= 1'b1;
+        req_o <= forced_request;
+        force_request = 0;
+      end else if (region[REGION].req_q.size() != 0 && region[REGION].credits != 0 &&
+                   !region[REGION].vanish) begin
+        req_next = region[REGION].req_q.pop_front();
+        req_next.epoch = epoch_i;
+        region[REGION].credits--;
+        req_valid_o <= 1'b1;
+        req_o <= req_next;
+      end else begin
+        req_valid_o <= 1'b0;
+      end
+
+      if (!(rsp_in_valid_o && !rsp_in_ready_i)) begin
+        rsp_index = region[REGION].vanish ? -1 : region[REGION].pick_rsp();
+        rsp_in_valid_o <= rsp_index >= 0;
+        if (rsp_index >= 0) begin
+          rsp_next = region[REGION].rsp_q[rsp_index].msg;
+          rsp_next.epoch = epoch_i;
+          rsp_in_o <= rsp_next;
+        end
+      end
+      if (!(dat_in_valid_o && !dat_in_ready_i)) begin
+        dat_index = region[REGION].vanish ? -1 : region[REGION].pick_dat();
+        dat_in_valid_o <= dat_index >= 0;
+        if (dat_index >= 0) begin
+          dat_next = region[REGION].dat_q[dat_index].msg;
+          dat_next.epoch = epoch_i;
+          dat_in_o <= dat_next;
+        end
+      end
+
+      snp_ready_o <= !region[REGION].vanish && chance(region[REGION].snp_ready_pct);
+      rsp_out_ready_o <= !region[REGION].vanish && chance(region[REGION].rsp_ready_pct);
+      dat_out_ready_o <= !region[REGION].vanish && chance(region[REGION].dat_ready_pct);
+    end
+  end
+
+endmodule
