@@ -1,0 +1,657 @@
+// Ingress unit testbench
+
+module cha_ingress_tb;
+  import cha_pkg::*;
+
+  localparam logic [INSTANCE_W-1:0] INSTANCE = INSTANCE_W'(2);
+  localparam int unsigned MAX_CYCLES = 200000;
+  localparam int unsigned FAIL_REGION = NUM_REGIONS - 1;
+  localparam int unsigned FAIL_QUEUED = (REGION_CREDITS > 4) ? 3 : REGION_CREDITS - 1;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Ingress ports
+  logic              [   NUM_PORTS-1:0]      port_req_valid;
+  cha_req_t          [   NUM_PORTS-1:0]      port_req;
+  logic                                      host_req_ready;
+  logic              [ NUM_REGIONS-1:0]      region_credit;
+  logic              [   NUM_PORTS-1:0]      port_rsp_valid;
+  logic              [   NUM_PORTS-1:0]      port_rsp_ready;
+  cha_rsp_t          [   NUM_PORTS-1:0]      port_rsp;
+  logic              [   NUM_PORTS-1:0]      port_dat_valid;
+  logic              [   NUM_PORTS-1:0]      port_dat_ready;
+  cha_dat_t          [   NUM_PORTS-1:0]      port_dat;
+  cha_region_state_e [ NUM_REGIONS-1:0]      rcm_state;
+  cha_epoch_t        [ NUM_REGIONS-1:0]      rcm_epoch;
+  cha_window_t       [ NUM_REGIONS-1:0][1:0] rcm_window;
+  logic              [ NUM_REGIONS-1:0]      rcm_credit_refill;
+  logic                                      sf_init_done;
+  logic              [ NUM_REGIONS-1:0]      ing_rcm_idle;
+  logic              [ NUM_REGIONS-1:0]      ing_reg_stale_drop;
+  logic              [ NUM_REGIONS-1:0]      ing_reg_isolated_drop;
+  logic                                      ing_trk_req_valid_c2;
+  cha_ing_req_t                              ing_trk_req_c2;
+  logic                                      trk_ing_req_ready_c2;
+  logic                                      ing_rsp_valid_q;
+  cha_ing_rsp_t                              ing_rsp_q;
+  logic                                      ing_dbuf_wr_valid_q;
+  cha_dbuf_wr_t                              ing_dbuf_wr_q;
+  logic                                      dbuf_ing_wr_ready_q;
+  logic              [NUM_TRACKERS-1:0]      trk_ing_dat_expect;
+  cha_port_t         [NUM_TRACKERS-1:0]      trk_ing_dat_port;
+  logic              [NUM_TRACKERS-1:0]      snp_ing_dat_expect;
+  cha_port_t         [NUM_TRACKERS-1:0]      snp_ing_dat_port;
+  logic                                      ing_err_valid;
+  cha_err_rec_t                              ing_err;
+
+  cha_ingress dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .instance_id_i          (INSTANCE),
+      .port_req_valid_i       (port_req_valid),
+      .port_req_i             (port_req),
+      .host_req_ready_o       (host_req_ready),
+      .region_credit_o        (region_credit),
+      .port_rsp_valid_i       (port_rsp_valid),
+      .port_rsp_ready_o       (port_rsp_ready),
+      .port_rsp_i             (port_rsp),
+      .port_dat_valid_i       (port_dat_valid),
+      .port_dat_ready_o       (port_dat_ready),
+      .port_dat_i             (port_dat),
+      .rcm_ing_state_i        (rcm_state),
+      .rcm_ing_epoch_i        (rcm_epoch),
+      .rcm_ing_window_i       (rcm_window),
+      .rcm_ing_credit_refill_i(rcm_credit_refill),
+      .sf_ing_init_done_i     (sf_init_done),
+      .ing_rcm_idle_o         (ing_rcm_idle),
+      .ing_reg_stale_drop_o   (ing_reg_stale_drop),
+      .ing_reg_isolated_drop_o(ing_reg_isolated_drop),
+      .ing_trk_req_valid_c2_o (ing_trk_req_valid_c2),
+      .ing_trk_req_c2_o       (ing_trk_req_c2),
+      .trk_ing_req_ready_c2_i (trk_ing_req_ready_c2),
+      .ing_rsp_valid_q_o      (ing_rsp_valid_q),
+      .ing_rsp_q_o            (ing_rsp_q),
+      .ing_dbuf_wr_valid_q_o  (ing_dbuf_wr_valid_q),
+      .ing_dbuf_wr_q_o        (ing_dbuf_wr_q),
+      .dbuf_ing_wr_ready_q_i  (dbuf_ing_wr_ready_q),
+      .trk_ing_dat_expect_i   (trk_ing_dat_expect),
+      .trk_ing_dat_port_i     (trk_ing_dat_port),
+      .snp_ing_dat_expect_i   (snp_ing_dat_expect),
+      .snp_ing_dat_port_i     (snp_ing_dat_port),
+      .ing_err_valid_o        (ing_err_valid),
+      .ing_err_o              (ing_err)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("check failed at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Expected requests per source, in order
+  cha_ing_req_t expected_req   [  NUM_PORTS] [$];
+  cha_ing_rsp_t expected_rsp   [  NUM_PORTS] [$];
+  cha_dbuf_wr_t expected_dat   [  NUM_PORTS] [$];
+  int           expected_err   [  cha_err_e];
+  int           credits_held   [NUM_REGIONS];
+  int           taken_per_port [  NUM_PORTS];
+  int           credits_seen   [NUM_REGIONS];
+  int           stale_pulses   [NUM_REGIONS];
+  int           isolated_pulses[NUM_REGIONS];
+  int           tracker_takes;
+  int           host_takes;
+  int           cycles_busy;
+
+  // Reference check of a request, from the port rules
+  function automatic cha_err_e expected_error(int port, cha_req_t request);
+    cha_line_t line;
+    logic in_window;
+    line = request.addr[ADDR_W-1:OFFSET_W];
+    if (request.addr[OFFSET_W+:INSTANCE_W] != INSTANCE) return ERR_INSTANCE;
+    if (port == HOST_PORT) begin
+      if (!(request.opcode inside {[OP_READ_SHARED : OP_EVICT]})) return ERR_OPCODE;
+      return ERR_NONE;
+    end
+    if (!(request.opcode inside {[OP_WRITEBACK : OP_WRITE_PARTIAL]})) return ERR_OPCODE;
+    in_window = 1'b0;
+    for (int window = 0; window < 2; window++) begin
+      if (rcm_window[port][window].enable && (line >= rcm_window[port][window].base)
+          && (line <= rcm_window[port][window].limit)) begin
+        in_window = 1'b1;
+      end
+    end
+    return in_window ? ERR_NONE : ERR_WINDOW;
+  endfunction
+
+  function automatic cha_req_t make_request(int port, int serial, bit legal);
+    cha_req_t request;
+    logic [ADDR_W-1:0] addr;
+    addr = ADDR_W'(48'h0000_0100_0000 + 48'(port) * 48'h10_0000 + 48'(serial) * 48'h100);
+    addr[OFFSET_W+:INSTANCE_W] = INSTANCE;
+    request.txn_id = TXN_ID_W'(serial);
+    request.addr = addr;
+    request.epoch = (port == HOST_PORT) ? cha_epoch_t'(serial) : rcm_epoch[port];
+    if (port == HOST_PORT) begin
+      request.opcode = cha_opcode_e'(4'(1 + serial % 5));
+    end else begin
+      request.opcode = cha_opcode_e'(4'(4 + serial % 4));
+    end
+    if (!legal) begin
+      unique case (serial % 3)
+        0: request.addr[OFFSET_W+:INSTANCE_W] = INSTANCE + 1'b1;
+        1: request.opcode = (port == HOST_PORT) ? OP_READ_OWN : OP_READ_SHARED;
+        default: request.addr = {ADDR_W{1'b1}};
+      endcase
+    end
+    return request;
+  endfunction
+
+  function automatic cha_ing_req_t expected_out(int port, cha_req_t request);
+    cha_ing_req_t out;
+    out.port   = cha_port_t'(port);
+    out.opcode = request.opcode;
+    out.txn_id = request.txn_id;
+    out.line   = request.addr[ADDR_W-1:OFFSET_W];
+    out.error  = expected_error(port, request);
+    return out;
+  endfunction
+
+  // Tracker side: random ready, check order per source
+  bit tracker_random;
+  bit tracker_stall;
+  bit dbuf_random;
+
+  // Sample at the falling edge what the next rising edge transfers
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (ing_trk_req_valid_c2 && trk_ing_req_ready_c2) begin
+        int port;
+        port = int'(ing_trk_req_c2.port);
+        tracker_takes++;
+        taken_per_port[port]++;
+        if (expected_req[port].size() == 0) begin
+          check(1'b0, $sformatf("unexpected request from port %0d", port));
+        end else begin
+          cha_ing_req_t want;
+          want = expected_req[port].pop_front();
+          check(ing_trk_req_c2 == want, $sformatf(
+                "port %0d request %p, expected %p", port, ing_trk_req_c2, want));
+        end
+      end
+      if (ing_trk_req_valid_c2) cycles_busy++;
+      if (ing_rsp_valid_q) begin
+        int port;
+        port = int'(ing_rsp_q.port);
+        if (expected_rsp[port].size() == 0) begin
+          check(1'b0, $sformatf("unexpected response from port %0d", port));
+        end else begin
+          check(ing_rsp_q == expected_rsp[port].pop_front(), "response payload");
+        end
+      end
+      if (ing_dbuf_wr_valid_q && dbuf_ing_wr_ready_q) begin
+        int port;
+        port = -1;
+        for (int candidate = 0; candidate < NUM_PORTS; candidate++) begin
+          if (expected_dat[candidate].size() != 0 && expected_dat[candidate][0] == ing_dbuf_wr_q) begin
+            port = candidate;
+          end
+        end
+        check(port >= 0, "data beat matches the head of one port's expected beats");
+        if (port >= 0) void'(expected_dat[port].pop_front());
+      end
+      if (ing_err_valid) begin
+        if (!expected_err.exists(ing_err.code) || expected_err[ing_err.code] == 0) begin
+          check(1'b0, $sformatf(
+                "unexpected error record %s from port %0d", ing_err.code.name(), ing_err.port));
+        end else begin
+          expected_err[ing_err.code]--;
+        end
+      end
+      for (int region = 0; region < NUM_REGIONS; region++) begin
+        if (region_credit[region]) begin
+          credits_seen[region]++;
+          credits_held[region]++;
+        end
+        if (ing_reg_stale_drop[region]) stale_pulses[region]++;
+        if (ing_reg_isolated_drop[region]) isolated_pulses[region]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    trk_ing_req_ready_c2 = !tracker_stall && (tracker_random ? ($urandom_range(3) != 0) : 1'b1);
+    dbuf_ing_wr_ready_q  = dbuf_random ? ($urandom_range(2) != 0) : 1'b1;
+  end
+
+  function automatic void expect_error(cha_err_e code);
+    if (expected_err.exists(code)) expected_err[code]++;
+    else expected_err[code] = 1;
+  endfunction
+
+  // A checked request is logged as soon as it wins arbitration
+  function automatic void expect_request(int port, cha_req_t request);
+    cha_ing_req_t want;
+    want = expected_out(port, request);
+    expected_req[port].push_back(want);
+    if (want.error != ERR_NONE) expect_error(want.error);
+  endfunction
+
+  function automatic bit errors_pending();
+    foreach (expected_err[code]) begin
+      if (expected_err[code] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+
+  // Host request driver
+  task automatic send_host(cha_req_t request);
+    port_req_valid[HOST_PORT] = 1'b1;
+    port_req[HOST_PORT] = request;
+    @(negedge clk);
+    while (!host_req_ready) @(negedge clk);
+    @(posedge clk);
+    #1;
+    host_takes++;
+    port_req_valid[HOST_PORT] = 1'b0;
+  endtask
+
+  // Region request, sent with a credit
+  task automatic send_region(int region, cha_req_t request);
+    port_req_valid[region] = 1'b1;
+    port_req[region] = request;
+    credits_held[region]--;
+    @(posedge clk);
+    #1;
+    port_req_valid[region] = 1'b0;
+  endtask
+
+  task automatic send_rsp(int port, cha_rsp_t response);
+    port_rsp_valid[port] = 1'b1;
+    port_rsp[port] = response;
+    @(negedge clk);
+    while (!port_rsp_ready[port]) @(negedge clk);
+    @(posedge clk);
+    #1;
+    port_rsp_valid[port] = 1'b0;
+  endtask
+
+  task automatic send_dat(int port, cha_dat_t beat);
+    port_dat_valid[port] = 1'b1;
+    port_dat[port] = beat;
+    @(negedge clk);
+    while (!port_dat_ready[port]) @(negedge clk);
+    @(posedge clk);
+    #1;
+    port_dat_valid[port] = 1'b0;
+  endtask
+
+  // Advance whole cycles and leave the driving point just after the rising edge
+  task automatic step(int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic enable_region(int region);
+    @(posedge clk);
+    #1;
+    rcm_state[region] = REGION_ACTIVE;
+    rcm_epoch[region] = rcm_epoch[region] + 1'b1;
+    rcm_credit_refill[region] = 1'b1;
+    credits_held[region] = 0;
+    @(posedge clk);
+    #1;
+    rcm_credit_refill[region] = 1'b0;
+  endtask
+
+  task automatic wait_drained();
+    int guard;
+    guard = 0;
+    while (guard < 200) begin
+      bit empty;
+      empty = 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (expected_req[port].size() != 0 || expected_rsp[port].size() != 0
+            || expected_dat[port].size() != 0) begin
+          empty = 1'b0;
+        end
+      end
+      if (empty && !errors_pending()) break;
+      step(1);
+      guard++;
+    end
+    check(guard < 200, "every expected message arrived");
+  endtask
+
+  // Nothing is accepted before the filter clear ends
+  task automatic test_init_closed();
+    $display("ingress: closed during the filter clear");
+    port_rsp_valid = '1;
+    port_dat_valid = '1;
+    port_req_valid[HOST_PORT] = 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      check(
+          !host_req_ready && (port_rsp_ready == '0) && (port_dat_ready == '0)
+            && (region_credit == '0),
+          "no ready or credit during the clear");
+    end
+    @(posedge clk);
+    #1;
+    port_rsp_valid = '0;
+    port_dat_valid = '0;
+    port_req_valid[HOST_PORT] = 1'b0;
+  endtask
+
+  // Host stream at full rate, with legal and illegal requests
+  task automatic test_host_stream();
+    int start_takes;
+    int start_cycle;
+    $display("ingress: host stream");
+    start_takes = tracker_takes;
+    start_cycle = cycle;
+    for (int serial = 0; serial < 200; serial++) begin
+      cha_req_t request;
+      request = make_request(HOST_PORT, serial, (serial % 7) != 3);
+      expect_request(HOST_PORT, request);
+      send_host(request);
+    end
+    wait_drained();
+    check(tracker_takes - start_takes == 200, "every host request reached the tracker");
+    check(cycle - start_cycle < 215, $sformatf(
+          "host stream took %0d cycles for 200 requests", cycle - start_cycle));
+  endtask
+
+  // Credits, FIFO drain and credit return
+  task automatic test_region_credits();
+    int credits_total;
+    int credits_before;
+    $display("ingress: region credits");
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      rcm_window[region][0] = '{enable: 1'b1, base: cha_line_t'(0), limit: '1};
+      rcm_window[region][1] = '0;
+      enable_region(region);
+    end
+    step(REGION_CREDITS + 4);
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      check(credits_seen[region] == REGION_CREDITS, $sformatf(
+            "region %0d got %0d credits after enable", region, credits_seen[region]));
+    end
+
+    // Fill every FIFO with the tracker stalled
+    tracker_random = 1'b0;
+    tracker_stall  = 1'b1;
+    for (int serial = 0; serial < REGION_CREDITS; serial++) begin
+      for (int region = 0; region < NUM_REGIONS; region++) begin
+        cha_req_t request;
+        request = make_request(region, serial, 1'b1);
+        expect_request(region, request);
+        port_req_valid[region] = 1'b1;
+        port_req[region] = request;
+        credits_held[region]--;
+      end
+      @(posedge clk);
+      #1;
+      port_req_valid[NUM_REGIONS-1:0] = '0;
+    end
+    step(3);
+    check(ing_rcm_idle == '0, "regions with queued requests are not idle");
+    // Only the request moved into stage c2 has left a FIFO
+    credits_total = 0;
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      credits_total += credits_seen[region] - REGION_CREDITS;
+    end
+    check(credits_total == 1, $sformatf(
+          "%0d credits returned with the tracker stalled", credits_total));
+
+    // Quiesce region 0: its FIFO drains without credits
+    rcm_state[0]   = REGION_QUIESCING;
+    credits_before = credits_seen[0];
+    tracker_stall  = 1'b0;
+    wait_drained();
+    step(4);
+    check(credits_seen[0] == credits_before, "no credit returned while quiescing");
+    for (int region = 1; region < NUM_REGIONS; region++) begin
+      check(credits_seen[region] == 2 * REGION_CREDITS, $sformatf(
+            "region %0d got its credits back (%0d)", region, credits_seen[region]));
+    end
+    check(ing_rcm_idle == '1, "every region idle after the drain");
+    rcm_state[0] = REGION_ISOLATED;
+  endtask
+
+  // Stale epoch and isolated drops, with the error records
+  task automatic test_region_drops();
+    cha_req_t request;
+    int taken_before;
+    int stale_before;
+    int isolated_before;
+    $display("ingress: stale and isolated drops");
+    stale_before = stale_pulses[1];
+    request = make_request(1, 50, 1'b1);
+    request.epoch = rcm_epoch[1] - 1'b1;
+    expect_error(ERR_STALE_EPOCH);
+    send_region(1, request);
+    isolated_before = isolated_pulses[0];
+    request = make_request(0, 51, 1'b1);
+    expect_error(ERR_ISOLATED);
+    send_region(0, request);
+    step(4);
+    check(stale_pulses[1] == stale_before + 1, "one stale drop counted");
+    check(isolated_pulses[0] == isolated_before + 1, "one isolated drop counted");
+    wait_drained();
+
+    // A request in the cycle the region fails is dropped, and the queue is flushed
+    taken_before = taken_per_port[FAIL_REGION];
+    // The first request is already in stage c2 when the region fails and still goes to the
+    // tracker, which knows the region's state; the queued ones are flushed.
+    enable_region(FAIL_REGION);
+    step(REGION_CREDITS + 2);
+    tracker_stall = 1'b1;
+    for (int serial = 0; serial < FAIL_QUEUED; serial++) begin
+      request = make_request(FAIL_REGION, 60 + serial, 1'b1);
+      if (serial == 0) expect_request(FAIL_REGION, request);
+      send_region(FAIL_REGION, request);
+    end
+    step(2);
+    #1;
+    request = make_request(FAIL_REGION, 70, 1'b1);
+    port_req_valid[FAIL_REGION] = 1'b1;
+    port_req[FAIL_REGION] = request;
+    rcm_state[FAIL_REGION] = REGION_FAILED;
+    expect_error(ERR_ISOLATED);
+    @(posedge clk);
+    #1;
+    port_req_valid[FAIL_REGION] = 1'b0;
+    tracker_stall = 1'b0;
+    step(10);
+    check(taken_per_port[FAIL_REGION] == taken_before + 1,
+          "queued requests of a failed region are flushed");
+    check(ing_rcm_idle[FAIL_REGION], "failed region idle after the flush");
+    wait_drained();
+  endtask
+
+  // Inbound responses
+  task automatic test_responses();
+    $display("ingress: responses");
+    for (int serial = 0; serial < 20; serial++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        cha_rsp_t response;
+        cha_ing_rsp_t want;
+        response = '0;
+        response.opcode = (serial % 2 == 0) ? RSP_ACK : RSP_SNP_ACK;
+        response.trk_id = TXN_ID_W'((serial * 7 + port) % NUM_TRACKERS);
+        response.epoch = (port < NUM_REGIONS) ? rcm_epoch[port] : '0;
+        want.port = cha_port_t'(port);
+        want.opcode = response.opcode;
+        want.trk = cha_trk_t'(response.trk_id);
+        if (port == HOST_PORT || rcm_state[port] == REGION_ACTIVE) begin
+          expected_rsp[port].push_back(want);
+        end else begin
+          expect_error(ERR_ISOLATED);
+        end
+        fork
+          automatic int p = port;
+          automatic cha_rsp_t r = response;
+          send_rsp(p, r);
+        join_none
+      end
+      wait fork;
+      step(8);
+    end
+    wait_drained();
+  endtask
+
+  // Inbound data, expected or not
+  task automatic test_data();
+    $display("ingress: data");
+    dbuf_random = 1'b1;
+    for (int slot = 0; slot < NUM_TRACKERS; slot++) begin
+      trk_ing_dat_expect[slot] = (slot % 3 == 0);
+      trk_ing_dat_port[slot]   = cha_port_t'(slot % NUM_PORTS);
+      snp_ing_dat_expect[slot] = (slot % 3 == 1);
+      snp_ing_dat_port[slot]   = cha_port_t'((slot + 1) % NUM_PORTS);
+    end
+    for (int serial = 0; serial < 40; serial++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        cha_dat_t beat;
+        int slot;
+        bit expected;
+        slot = (serial * 5 + port * 3) % NUM_TRACKERS;
+        beat = '0;
+        beat.trk_id = TXN_ID_W'(slot);
+        beat.beat = BEAT_W'(serial);
+        beat.byte_en = BE_W'({$urandom(), $urandom()});
+        beat.poison = POISON_W'($urandom());
+        beat.data = DATA_W'({$urandom(), $urandom(), $urandom()});
+        beat.epoch = (port < NUM_REGIONS) ? rcm_epoch[port] : '0;
+        expected = (trk_ing_dat_expect[slot] && trk_ing_dat_port[slot] == cha_port_t'(port))
+            || (snp_ing_dat_expect[slot] && snp_ing_dat_port[slot] == cha_port_t'(port));
+        if (port < NUM_REGIONS && rcm_state[port] != REGION_ACTIVE) begin
+          expect_error(ERR_ISOLATED);
+        end else if (expected) begin
+          expected_dat[port].push_back('{slot: cha_trk_t'(slot), beat: beat.beat,
+                                       byte_en: beat.byte_en, poison: beat.poison,
+                                       data: beat.data});
+        end else begin
+          expect_error(ERR_UNEXP_DATA);
+        end
+        fork
+          automatic int p = port;
+          automatic cha_dat_t b = beat;
+          send_dat(p, b);
+        join_none
+      end
+      wait fork;
+      step(8);
+    end
+    wait_drained();
+    dbuf_random = 1'b0;
+  endtask
+
+  // Five sources at once with a random tracker
+  task automatic test_mixed();
+    $display("ingress: all sources with a random tracker");
+    enable_region(0);
+    enable_region(FAIL_REGION);
+    tracker_random = 1'b1;
+    for (int round = 0; round < 60; round++) begin
+      for (int region = 0; region < NUM_REGIONS; region++) begin
+        if (credits_held[region] > 0 && $urandom_range(3) != 0) begin
+          cha_req_t request;
+          request = make_request(region, 100 + round, (round % 5) != 2);
+          expect_request(region, request);
+          port_req_valid[region] = 1'b1;
+          port_req[region] = request;
+          credits_held[region]--;
+        end
+      end
+      if (host_req_ready && $urandom_range(3) != 0) begin
+        cha_req_t request;
+        request = make_request(HOST_PORT, 300 + round, 1'b1);
+        expect_request(HOST_PORT, request);
+        port_req_valid[HOST_PORT] = 1'b1;
+        port_req[HOST_PORT] = request;
+      end
+      @(posedge clk);
+      #1;
+      port_req_valid = '0;
+    end
+    tracker_random = 1'b0;
+    wait_drained();
+  endtask
+
+  // Main sequence
+  initial begin
+    port_req_valid = '0;
+    port_req = '0;
+    port_rsp_valid = '0;
+    port_rsp = '0;
+    port_dat_valid = '0;
+    port_dat = '0;
+    rcm_state = '{default: REGION_ISOLATED};
+    rcm_epoch = '0;
+    rcm_window = '0;
+    rcm_credit_refill = '0;
+    sf_init_done = 1'b0;
+    trk_ing_dat_expect = '0;
+    trk_ing_dat_port = '0;
+    snp_ing_dat_expect = '0;
+    snp_ing_dat_port = '0;
+    tracker_random = 1'b0;
+    tracker_stall = 1'b0;
+    dbuf_random = 1'b0;
+    tracker_takes = 0;
+    host_takes = 0;
+    cycles_busy = 0;
+    for (int port = 0; port < NUM_PORTS; port++) taken_per_port[port] = 0;
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      credits_seen[region] = 0;
+      credits_held[region] = 0;
+      stale_pulses[region] = 0;
+      isolated_pulses[region] = 0;
+    end
+    rst_n = 1'b0;
+    step(3);
+    #1;
+    rst_n = 1'b1;
+
+    test_init_closed();
+    sf_init_done = 1'b1;
+    test_host_stream();
+    test_region_credits();
+    test_region_drops();
+    test_responses();
+    test_data();
+    test_mixed();
+
+    if (errors == 0) begin
+      $display("TEST cha_ingress_tb PASSED (%0d checks)", checks);
+    end else begin
+      $display("TEST cha_ingress_tb FAILED (%0d of %0d checks)", errors, checks);
+      $fatal(1, "ingress test failed");
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    step(MAX_CYCLES);
+    $fatal(1, "TEST cha_ingress_tb FAILED: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/pkg/cha_pkg.sv
+rtl/region_ctrl/cha_error_log.sv
+rtl/region_ctrl/cha_regs.sv
+dv/unit/regs/cha_regs_tb.sv
