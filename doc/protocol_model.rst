@@ -1,0 +1,434 @@
+Protocol models
+===============
+
+The coherence protocol of the home agent and its lookup pipeline are checked
+with two Murphi models before and beside the RTL. The message-level model
+(``model/cha_protocol.m``) plays the host, two regions and the home against
+each other with messages on separate channels, and checks ownership, data,
+answers and progress. The pipeline model (``model/cha_pipeline.m``) steps the
+tracker CAM, the filter lookup pipeline, the victim buffer and the allocation
+FIFO cycle by cycle. Both are checked exhaustively by rumur at small sizes,
+and each has cover statements that show the races it is meant for are
+reached.
+Where a model had to settle something that the architecture left open, the
+choice is listed below and is binding for the RTL and the reference model.
+
+Running the models
+------------------
+
+Run ``make model``. It calls ``model/run.sh``, which turns each model into C
+with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, with every product
+in ``build/model/``. The script prints the number of states and the run time
+of every configuration and exits non-zero if any configuration finds an error
+or cannot be built. It is not part of CI. You can select configurations with
+``RUNS`` (for example ``RUNS=cha_protocol_victims bash model/run.sh``) and the
+checker threads with ``THREADS`` (default 8).
+
+A configuration is the model with some constants overridden. The script
+writes the changed copy next to the checker, so a counterexample trace in
+``build/model/NAME.log`` refers to ``build/model/NAME.m``. A run whose name
+starts with ``no_`` takes one rule of the design out and passes only if the
+checker then reports the error listed for it in the script. These runs show
+that each property can fail and that each rule is needed. A cover of a
+feature that a configuration leaves out (failure in ``victims``, for
+example) is met trivially.
+
+RESULTS_TABLE
+
+Message-level model
+-------------------
+
+Contents
+~~~~~~~~
+
+The model has one filter set with one way, a victim buffer with one slot and
+its victim tracker, and up to two lines, so that each allocation of the second
+line makes a victim of the first. Every request to a line joins that line's
+wait list in the order the home takes it, and only the head of the list looks
+up. A lookup is atomic: it reads the row and the victim buffer, decides,
+writes the row back, sends any snoop or recall and reads memory. The
+transaction then sends its answer once every snoop or recall is answered,
+collects write data after a data request and waits for the acknowledge. It
+ends only when all of these are in, and only then can the next request on the
+line look up.
+
+.. list-table:: Agents
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Agent
+     - Behaviour
+   * - Host
+     - MESI cache with one outstanding request per line. Sends read-shared
+       and read-unique from Invalid, clean-unique from Shared, writeback from
+       Modified and evict from Shared or Exclusive. May drop a Shared line
+       silently and store into an Exclusive or Modified line. A line with a
+       writeback in flight is still held and is given to a snoop.
+   * - Region (two)
+     - Invalid, Owned clean or Owned dirty per line, one outstanding request
+       per line. Sends read-own and write-partial from Invalid, writeback from
+       dirty and evict from clean, and stores into an owned line. Uses request
+       credits and gets none back while quiescing.
+   * - Home
+     - Wait lists, line transactions, the filter row and the victim buffer,
+       memory, the region state machines with quiesce, walk, timeout, scrub
+       and enable.
+
+Every channel (request, snoop, response in, response out, data in, data out)
+of each port is a FIFO of depth two, so the order within a channel is kept
+and the order between channels is free. The two data beats of a line travel
+as one message. An unexpected message (an answer that no transaction waits
+for, data for a writeback that is no longer held, a completion where data was
+due) is an error, at the home and at every agent.
+
+Data is a version number. Each store, and each write-partial when it is
+merged, makes the next version of the line. A shadow keeps the latest version
+and a flag that says whether poison is allowed. The flag is set when a region
+fails while it holds the line or is named for it, or when a transaction loses
+data that it was owed, and cleared by the next full-line store.
+
+.. list-table:: Properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - one owner
+     - A host line in Exclusive or Modified, or a region line in Owned, has no
+       other holder, and a Shared host line has no region owner.
+   * - inclusion
+     - Every held line is named by the filter row or the victim buffer,
+       unless a snoop or recall of it is on its way to the holder or the
+       holder's writeback has already decided.
+   * - data
+     - Every held copy and every read answer is the latest version, or
+       poison where poison is allowed. A write-partial must merge over the
+       latest version.
+   * - one answer
+     - Every answer finds a matching outstanding request, checked at the
+       agents, so a second answer is an error.
+   * - progress
+     - The agents send a limited number of requests (the budget). When it is
+       spent, every request must be answered, every channel empty, the
+       victim slot free and every quiescing or failed region settled, and
+       only then is the idle rule enabled. Any other state without a way
+       forward is reported as a deadlock.
+   * - isolation
+     - An isolated region holds nothing and the filter names it nowhere.
+
+Order on a line is not a separate property. The model serializes by wait
+list, and a transaction that overtook another (a snoop ahead of the data of
+the transaction before, for example) shows up as a second owner or stale
+data. The configurations cut the model down so that each finishes within
+five minutes on a loaded eight-core machine. Every configuration has a
+budget of four requests and at most one store or write-partial, and each
+region is quiesced, failed and re-enabled at most once.
+
+.. list-table:: Configurations
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Configuration
+     - Contents
+   * - ``victims``
+     - Two lines, host and two regions, one store in all. No write-partial,
+       no silent drop, no quiesce and no failure.
+   * - ``regions``
+     - One line, host and two regions, one store or write-partial in all,
+       quiesce, timeout, scrub and re-enable.
+   * - ``victim_fail``
+     - Two lines, host and one region, quiesce, timeout, scrub and re-enable,
+       so that victims meet failures.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The pipeline timing of a lookup. A lookup here is one atomic step, so
+  forwarding, same-set hazards and the allocation FIFO are checked only in the
+  pipeline model.
+- The allocation FIFO. With two lines and one way the line that needs a slot
+  either hits the row or parks on the victim, so a full victim buffer never
+  meets an allocation. The model stops with an error if it does.
+- Tracker and data buffer limits, memory latency, the posted write buffer
+  and read-after-write holds. Memory is read at decision time and written
+  when a transaction ends, which is what the in-order write buffer and the
+  read hold give.
+- Error answers (window, instance, opcode), memory errors and RPOISON.
+- Byte enables. A region writeback writes the whole line, and a write-partial
+  is one new version over the line it merges into.
+- Epochs and credits beyond their effect. A failure discards every message
+  to and from the region, which is what the gate and the emptied outbound
+  queues do. An enable discards the inbound messages still in flight, as the
+  stale-epoch drop does, and keeps the outbound ones, which carry no epoch.
+  Each region holds one credit.
+- A third line, more than one store per configuration, and regions that
+  send after isolation (the gate drops them and they are owed no answer).
+
+Decisions
+~~~~~~~~~
+
+The decision table below is the one the model runs. The filter entry holds an
+owner (valid bit and region) and a host-present bit, never both.
+
+.. list-table:: Coherence decisions
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Request
+     - Actions
+     - Entry afterwards
+   * - host read-shared, read-unique
+     - Recall the owner if any. Read memory. Send data (Shared or Unique)
+       after the recall answer and the read, then wait for the acknowledge.
+       A host-present bit that is already set means a silent drop and needs
+       no snoop.
+     - host-present, no owner
+   * - host clean-unique
+     - If host-present and no owner, completion Unique without a memory
+       read. Otherwise as read-unique.
+     - host-present, no owner
+   * - host writeback
+     - If host-present, data request, then the data is written to memory.
+       Otherwise stale completion.
+     - host-present cleared
+   * - host evict
+     - Completion.
+     - host-present cleared
+   * - region read-own
+     - Snoop the host if host-present, otherwise recall the owner if any
+       (the requester included). Read memory. Send data Owned after the
+       answer and the read, then wait for the acknowledge.
+     - owner = requester, host-present cleared
+   * - region writeback
+     - If the requester is the owner, data request, then the data is written
+       to memory. Otherwise stale completion.
+     - owner cleared if it was the requester
+   * - region evict
+     - Completion.
+     - owner cleared if it was the requester
+   * - region write-partial
+     - Snoop the host or recall the owner (the writer included). Only after
+       the answer, data request. The line with the requester's bytes on top
+       is written to memory.
+     - untracked
+   * - walk for region r
+     - Recall r only if r still owns the line.
+     - owner cleared
+
+Only host reads, clean-unique and read-own allocate on a miss. A writeback,
+evict, write-partial or walk that misses changes nothing in the filter. A
+lookup that hits the victim buffer parks, whatever its opcode. A request that
+meets a line owned by a failed region gets no recall: the line is taken as
+fully poisoned dirty data, written to memory and sent on.
+
+The model also fixes these points:
+
+- A stale writeback completion, or a clean-unique completion without data,
+  is only correct because every snoop and recall of a line with a writeback
+  or clean-unique outstanding invalidates the requester's copy and the
+  filter was cleared at that snoop's decision. The model found no other
+  path by which the home could ask for data that the requester no longer
+  holds.
+- A read-own from a quiescing region ends by putting its own tracker back at
+  the tail of the line's wait list as a walk transaction for that region,
+  and the region is not isolated until it has ended. A freshly allocated
+  tracker would do the same job, but it can deadlock: in the model's first
+  run, with a bounded wait list, the ending read-own could not queue its
+  recall because every entry was taken by requests waiting on that same
+  line.
+- A region is isolated only when its snoop, response and data channels
+  towards it are empty, besides the conditions of the architecture.
+- On a region failure the home drops the region's undecided requests. A
+  decided read-own or write-partial that has sent the region nothing yet
+  finishes its snoops, writes any data it collected with that data's own
+  poison, clears the region's ownership in the row or in the victim entry,
+  and answers nothing. A read-own whose data has gone out stops waiting for
+  the acknowledge and leaves the line owned by the failed region, to be
+  poisoned by the scrub or by the next request. A writeback or write-partial
+  that is waiting for its data after the data request writes a fully
+  poisoned line. An open recall to the failed region counts as answered with
+  fully poisoned dirty data.
+
+Findings
+~~~~~~~~
+
+.. list-table:: Message-level findings
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Run
+     - What the checker showed
+     - Rule now in the design
+   * - first run, unbounded traffic
+     - Both regions quiescing. A read-own from region 1 ended while its
+       line's list already held a host read, two walk recalls and an evict
+       from each region. The read-own had to queue its recall and found the
+       list full, and the waiters could not move until it ended.
+     - The read-own's own tracker is re-queued as the recall.
+   * - ``no_read_own_recall``
+     - A quiescing region spends a credit it still holds on a read-own after
+       the walk has read the set. The read-own is answered, the walk
+       finishes and the region is isolated while it owns the line.
+     - Recall after a quiescing read-own, and isolation waits for it.
+   * - ``no_outbound_drain``
+     - A region's evict completion is still in its response channel when
+       the region is isolated, so the region is isolated with a request
+       unanswered. Outbound messages carry no epoch, so after the re-enable
+       the new accelerator would receive the old completion.
+     - Isolation waits for the outbound channels to drain, and a failure
+       empties them.
+   * - ``victims``, ``regions``, ``victim_fail``
+     - No error with the decisions above.
+     -
+
+Two earlier runs of the model without a request budget, which used rumur's
+liveness check for progress, were stopped by hand and are not part of
+``make model``. The ``regions`` configuration explored 11.0 million states
+in 723 s without a safety error, but its liveness phase did not finish. The
+``victims`` configuration was stopped after 13.3 million states and 1,070 s,
+with no error up to that point. Both runs were of an earlier revision of the
+model, so count them as incomplete.
+
+Pipeline model
+--------------
+
+Contents
+~~~~~~~~
+
+The pipeline model runs the tracker and the filter lookup one clock cycle per
+rule. Three lines share one filter set with one way, so a read of a second
+line evicts the first. There are three general tracker entries, one victim
+slot with its victim tracker, and an allocation FIFO of three. In every cycle
+the checker chooses the inputs freely: a new request (a line, and whether it
+reads, which tracks the line, or drops it, as a writeback, evict or
+write-partial does), the transaction that ends, whether the victim tracker's
+recall finishes, and which waiting head gets the lookup slot. The slot is
+never left empty while a head waits. A budget of five requests keeps the
+state space finite.
+
+.. list-table:: Pipeline stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work in the model
+   * - 2
+     - Allocate a free entry and search the CAM. An entry is visible to the
+       CAM from the cycle after its insertion, so the insertion is also
+       compared with the insertion of the cycle before. A hit appends the
+       entry to the line's list. A miss makes it the head.
+   * - 3
+     - Read the row. A row written in the same cycle is bypassed.
+   * - 4
+     - Compare the row and the victim buffer, as they stood at the start of
+       the cycle.
+   * - 5
+     - Merge the last decision's row and victim, check that a victim hit
+       still holds the line and is not being freed, then park, replay, or
+       decide. A decision writes the row and may move the old line into the
+       victim slot, or queue the request on the allocation FIFO.
+
+The victim tracker searches the CAM in the cycle after its victim was made,
+waits for the one decided transaction on that line to end, recalls for any
+number of cycles and frees the slot at the end of a cycle. A free wakes the
+request parked on the slot and the FIFO head, using the state at the start of
+the cycle, as registered logic would.
+
+.. list-table:: Pipeline properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - one head
+     - At most one entry per line is outside the wait state, and a CAM miss
+       never meets a line whose list is not empty.
+   * - inclusion
+     - Every tracked line is in the row or the victim slot, never in both,
+       and no decision is taken on a line that is in the victim slot.
+   * - wake-up
+     - A parked entry always waits on a slot that holds its line.
+   * - no starvation
+     - An allocation that joins the FIFO at position k is still waiting
+       after at most k frees of the slot, and takes the slot after the kth.
+   * - progress
+     - When the budget is spent every entry comes free and the slot empties,
+       otherwise the checker reports a deadlock.
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The messages of a transaction. A decided transaction ends after any number
+  of cycles.
+- More than one set or way, the PLRU choice and more than one victim slot.
+  All lines share one set, which is the worst case for forwarding.
+- The walk. Its spawned transactions use the same single list insertion
+  per cycle as new requests and behave like them.
+- Ingress stalls other than a full tracker, error requests, and fairness of
+  the lookup arbiter (the checker tries every order).
+
+Decisions
+~~~~~~~~~
+
+- A request that joins the list of a transaction that ends in the same cycle
+  becomes the head in the next cycle and looks up then.
+- The decision stage replays a request whose registered victim hit no longer
+  holds (slot free, another line, or a free in the same cycle) instead of
+  parking it.
+- The allocation FIFO head is woken whenever the slot is free and the head is
+  waiting, not only by the free pulse. A woken head that no longer needs a
+  slot leaves the FIFO, and the next head is then woken in the same way.
+- A freed slot is reserved for the FIFO head, and while the FIFO is not empty
+  every other allocation that needs a slot joins it.
+
+Findings
+~~~~~~~~
+
+Each rule above was taken out in turn, and the checker found the
+counterexample listed. ``make model`` repeats these runs and passes only if
+each one still fails with the same error, which shows that the checks can
+fail.
+
+.. list-table:: Pipeline findings
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Run
+     - Counterexample
+     - Test case
+   * - ``no_insert_bypass``
+     - Two requests to one line in consecutive cycles. The second misses in
+       the CAM, which does not show the first yet, and the line has two
+       heads.
+     - ``model_same_line_back_to_back``
+   * - ``no_victim_forward``
+     - A read of line A allocates, a read of B one cycle behind makes A a
+       victim, and a read of A one cycle behind B misses both the stale row
+       and the victim buffer it compared before the victim was written.
+     - ``model_victim_forward``
+   * - ``no_park_check``
+     - A read of victim line A compares the victim buffer in the cycle
+       before its recall finishes, then parks on the slot in the cycle it is
+       freed. The free pulse found nobody parked, so the read waits for
+       ever.
+     - ``model_park_on_freed_slot``
+   * - ``no_reserve``
+     - With the slot busy, a read joins the FIFO. When the slot frees, a
+       newer allocation decides first and takes it, so the FIFO head waits
+       past its position.
+     - ``model_alloc_fifo_order``
+   * - ``no_level_wake``
+     - A read decides in the cycle its slot is being freed, sees the slot
+       busy and joins the empty FIFO. The free pulse looked at the FIFO
+       before the push, so the slot stays free and the read is never woken.
+       This case was not in the design review.
+     - ``model_alloc_wake_same_cycle``
+
+Test cases
+----------
+
+Each counterexample has a directed case in ``dv/tests/cases/`` (prefix
+``model_``). The pipeline races depend on exact cycles that a top-level case
+cannot force, so those cases repeat the race with a sweep of delays. They
+are most useful at the formal size, where one set has two ways and the victim
+buffer one slot.

@@ -1,0 +1,369 @@
+Test Plan
+=========
+
+The home agent is verified at the top level against one transaction-level
+reference model, written from the interface specification. The testbench drives
+the host and the four region ports from behavioural requester models, answers
+AXI from a memory model that keeps a shadow copy with per-word poison, and runs
+software on APB4. The reference model predicts every answer, grant and data beat
+and checks memory against the shadow memory at the end of each test. The port
+and invariant assertions are in checker modules bound into the units and the
+top, and are meant to run in every top-level test.
+
+``make test`` runs the regression list ``dv/tests/tests.list``: directed cases
+from ``dv/tests/cases/`` (a case ``NAME`` runs as ``case_NAME``) and random and
+measurement tests on fixed seeds. Each test prints its progress and ends with
+one verdict line. ``make formal`` runs the proofs and ``make model`` the protocol
+models, which are outside CI.
+
+The status column says "planned" for a test that is not yet in the regression
+list, and "listed" for one that is. A listed test that fails is also in the
+known-issues list. This plan records no results, and a planned test has not been
+run.
+
+Use cases
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 38 18
+
+   * - Use case
+     - Test
+     - What it checks
+     - Status
+   * - 1. Host and regions share data at full rate
+     - ``mixed_random``, ``mixed_random_all_regions``
+     - Random requests from the host and the regions on fixed seeds, random backpressure on every channel, 60-cycle memory; the second test runs all four regions. Every read matches the shadow memory and every request is answered once.
+     - listed
+   * -
+     - ``ingress_rate``
+     - One request per cycle taken while a general tracker is free, for a 48-request host burst and for a burst from all five sources.
+     - listed
+   * -
+     - ``r_busy_read``, ``r_busy_mixed``
+     - R channel at least 90% busy with read misses queued from all five ports, counted from the first R beat to the last; the mixed run adds host writebacks of every second line.
+     - listed
+   * -
+     - ``r_busy_full_filter``
+     - The same with 32 filter sets full of owned lines and recall answers after 20 cycles, so every miss makes a victim.
+     - listed
+   * -
+     - ``miss_to_ar``
+     - 32 single misses on an idle home, each on AR within 8 cycles of being taken; worst and mean reported.
+     - listed
+   * - 2. Reconfiguration of one region
+     - ``drain``
+     - A region owning 2,048 dirty lines, four in every set, is quiesced and isolated within 6,000 cycles, owns no line afterwards, and every line reads back its data.
+     - listed
+   * -
+     - ``drain_loaded``
+     - The drain above while the three other regions run the throughput workload below. Both figures are reported.
+     - listed
+   * -
+     - ``quiesce_reenable``
+     - Quiesce under host and region traffic with requests sent on held credits, re-enable with a new window, and three more rounds so that the fifth enable wraps the epoch to 1.
+     - listed
+   * -
+     - ``case_reenable_credits``, ``case_stale_epoch``
+     - The region model keeps its credits unless the epoch changes. Messages with the old epoch on every channel are dropped and counted.
+     - planned
+   * - 3. A region hangs mid-recall
+     - ``region_failure``
+     - A region stops answering while the host reads its lines and another region keeps running. Fenced within ``TIMEOUT`` + 1,000 cycles, host reads of its lines return poison after the scrub, and every other request is answered.
+     - listed
+   * -
+     - ``case_timeout_late_writeback``
+     - The region's writeback data is sent in each cycle from 4 before to 4 after the expiry. Each run ends either with the data taken and no failure, or with the data dropped, counted and the line poisoned.
+     - planned
+   * - 4. The snoop filter overflows
+     - ``filter_overflow``
+     - Random traffic from the host and all regions on 96 lines in two sets, three times what those sets hold, so nearly every allocation makes a victim. Coherence and data are checked.
+     - listed
+   * -
+     - ``rand_overflow``
+     - A working set of three times the filter size from the host and the regions. No region owns an untracked line, and the worst slot hold time and the worst wait caused by victims stay within the victim bound. The allocation rate is reported.
+     - planned
+
+Throughput workload during a drain
+----------------------------------
+
+The figure "other regions keep at least 60% of their unloaded throughput during a
+drain" is measured by ``drain_loaded`` with this workload:
+
+* Region 0 owns 2,048 dirty lines, spread evenly over the 512 sets, and is
+  quiesced.
+* Regions 1, 2 and 3 each work on 128 lines of their own window, disjoint from
+  every other region's lines, so they never meet region 0 or each other.
+* Each of them issues read-own of a line it holds Invalid and writeback of a line
+  it holds dirty, alternating, and sends a request whenever it holds a credit.
+* Every requester answers within 16 cycles and holds no ready low, and the host
+  is idle.
+* Throughput is the number of completed requests (data or completion received)
+  per 1,000 cycles, counted per region.
+
+The unloaded figure comes from the same workload with no quiesce, over 6,000
+cycles. The loaded figure is counted from the quiesce write to the quiesce-done
+status bit. The test reports the ratio for each region and fails if any is below
+0.60.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 34 18
+
+   * - Feature
+     - Tests
+     - Cover points
+     - Status
+   * - Host requests and grants
+     - ``host_basic``, ``mixed_random``
+     - every host opcode with every answer (data, completion, data request, stale completion); grant Shared and Unique
+     - listed
+   * - Region requests
+     - ``region_basic``, ``mixed_random``, ``write_partial_order``
+     - every region opcode with every answer; write-partial with no, some and all bytes enabled
+     - listed
+   * - Snoops and recalls
+     - ``mixed_random``
+     - host answer with and without data; region answer with and without data; answer before, between and after its data beats
+     - listed
+   * - Credits and epoch
+     - ``quiesce_reenable``, ``case_reenable_credits``
+     - all 8 credits in use; credit pulse while a refill runs; epoch values 0 to 3 and back to 1
+     - listed (``case_reenable_credits`` planned)
+   * - Ordering on one line
+     - ``conflicted_no_lookup``, ``hot_lines``, ``case_two_ports_one_line``
+     - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line
+     - listed
+   * -
+     - ``case_five_ports_one_line``
+     - five ports on one line within 4 cycles; wait list of 8 or more on one line
+     - planned
+   * - Victim buffer and allocation FIFO
+     - ``filter_overflow``, ``r_busy_full_filter``, ``case_model_park_on_freed_slot``, ``case_model_alloc_fifo_order``, ``case_model_alloc_wake_same_cycle``
+     - victim buffer full; request parked on a slot; parked slot freed in the cycle of the park decision; FIFO head served first; allocation queued in the cycle of a free
+     - listed
+   * -
+     - ``rand_overflow``, ``case_victim_writeback``
+     - allocation FIFO with 24 or more entries; victim whose owner is writing it back
+     - planned
+   * - Back-to-back lookups of one set
+     - ``case_model_victim_forward``, ``case_model_same_line_back_to_back``
+     - same-set lookups in consecutive cycles, with a victim from the first; same-line requests in consecutive cycles
+     - listed (``case_model_same_line_back_to_back`` is a known issue)
+   * - Memory port
+     - ``tracker_reuse``, ``raw_order``, ``mixed_random``
+     - 48 reads in flight; snoop data long before slow memory data; read held for a B; write merged into a buffered line; writeback buffer full; R beats of different IDs interleaved
+     - listed
+   * - Poison
+     - ``errors``, ``poison_partial_write``
+     - RPOISON on two words of a line; write-partial over poisoned snoop data; partial write merged into a poisoned buffered write
+     - listed
+   * - Request errors and drops
+     - ``errors``, ``reset_first_cycle``
+     - window, instance and opcode errors on read and write opcodes from the host and a region; window edges; a region request while isolated
+     - listed
+   * -
+     - ``case_failed_drop``
+     - drop while failed
+     - planned
+   * - Unexpected messages
+     - ``unexpected_messages``
+     - acknowledge to an idle tracker; second snoop answer; beat for a slot that asked none; repeated beat number
+     - listed
+   * - Memory errors
+     - ``errors``
+     - RRESP error on a read
+     - listed
+   * -
+     - ``mem_errors_random``
+     - RPOISON and RRESP errors injected into random traffic
+     - listed
+   * -
+     - ``case_bresp_error``
+     - RRESP error on beat 0 and on beat 1; BRESP error
+     - planned
+   * - Quiesce
+     - ``drain``, ``quiesce_reenable``
+     - quiesce of a region owning lines in every set; requests on held credits during a quiesce
+     - listed
+   * -
+     - ``case_quiesce_full_fifo``, ``case_walk_join``
+     - quiesce with a full region FIFO; second region joining a walk mid-pass; walk limit 1 and 16
+     - planned
+   * - Failure and scrub
+     - ``region_failure``
+     - failure during host reads of the region's lines; scrub; lost lines read back poisoned
+     - listed
+   * -
+     - ``fail_before_data``, ``reload_stale_response``
+     - failure before a read-own's data; queued completion discarded at a failure
+     - listed
+   * -
+     - ``case_timeout_during_writeback``
+     - failure during a writeback, a write-partial and an acknowledge wait; enable after scrub done; enable before scrub done ignored
+     - planned
+   * - Registers, error log and interrupt
+     - ``errors``
+     - reset values of the global registers and ``CREDITS``; PSLVERR for unmapped and read-only; error log pop; interrupt set and clear
+     - listed
+   * -
+     - ``test_regs``, ``test_errlog``
+     - reset value and access of every register; log full and overflow; clear in the cycle of a new event
+     - planned
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Test
+     - Status
+   * - A filter victim whose owner is already writing it back
+     - ``case_victim_writeback`` (both orders)
+     - planned
+   * - A host read-unique to a line owned by a quiescing region
+     - ``case_quiesce_host_ru`` (walk reaching the set last)
+     - planned
+   * - A quiesce ordered while the region's partial write sits in the data buffer
+     - ``case_quiesce_partial_in_buffer``
+     - planned
+   * - A timeout on one region while a second region is mid-drain
+     - ``case_timeout_during_drain``
+     - planned
+   * - Epoch wraparound after four reloads
+     - ``quiesce_reenable``
+     - listed
+   * - Writeback crossing a snoop, evict crossing a snoop, region writeback crossing a recall
+     - ``case_writeback_crossing_snoop``, ``case_evict_crossing_snoop``, ``case_region_writeback_crossing_recall``
+     - listed
+   * - Clean-unique crossing a snoop
+     - ``case_clean_unique_crossing_snoop``
+     - listed
+   * - Write-partial to a host-Modified and to a region-owned dirty line, answer delayed; write-partial to the writer's own dirty line
+     - ``write_partial_order``, ``case_write_partial_late_snoop``, ``case_write_partial_own_line``
+     - listed
+
+Resets
+------
+
+The home has one reset, so each reset test resets the whole block together with
+the requester and memory models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Test
+     - Status
+   * - A request held valid from the first cycle after reset is taken only after the filter clear; an APB read in the first cycles after reset; a region request while isolated is dropped and counted
+     - ``reset_first_cycle``
+     - listed
+   * - Reset in mid-traffic with host and region requests outstanding, then traffic again
+     - ``reset_mid_traffic``
+     - listed
+   * - Reset in mid-traffic with recalls and a quiesce in flight
+     - ``case_reset_during_quiesce``
+     - planned
+   * - Start from random state in every flop before reset
+     - every test, with the simulator's random initial values
+     - planned
+
+Second review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 30 25
+
+   * - Case
+     - Test
+     - Status
+   * - A read-own from a quiescing region to a set the walk has passed is recalled before isolation
+     - ``quiesce_credit_behind_walk``
+     - listed
+   * - A response held by a quiescing region delays isolation; responses queued for a failed region are discarded and never reach the reloaded accelerator
+     - ``reload_stale_response``
+     - listed
+   * - A partial write over a poisoned word keeps the poison; a full-word write clears it
+     - ``poison_partial_write``
+     - listed
+   * - A failure before the region received any data of its read-own does not poison the line
+     - ``fail_before_data``
+     - listed
+   * - A request that would park on a slot freed in the same cycle looks up again instead
+     - ``case_model_park_on_freed_slot`` (written for the formal size)
+     - listed
+   * - R stays 90% busy with a full filter and slow recall answers (victim buffer now 24 slots)
+     - ``r_busy_full_filter``
+     - listed
+
+Formal properties
+-----------------
+
+``make formal`` proves these at two regions, four trackers, a 4-set by 2-way
+filter and two line addresses. Each also runs as a bound assertion in every
+simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Property
+     - Status
+   * - At most one owner per line
+     - planned
+   * - The filter includes every owned line
+     - planned
+   * - Every request gets exactly one answer
+     - planned
+   * - A quiesce completes within a stated depth
+     - planned
+
+Protocol model counterexamples
+------------------------------
+
+Each counterexample that ``make model`` finds in the message-level or the
+pipeline model becomes a directed case. The pipeline races depend on exact
+cycles that the ports cannot force, so their cases sweep the delays, and they
+are written for the formal size (one set of two ways, one victim slot). At the
+product size they run the same stimulus, which may not reach the race.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Counterexample
+     - Test
+     - Status
+   * - An ending read-own of a quiescing region needs a fresh tracker for its recall while every tracker waits on the same line, and the quiesce deadlocks
+     - ``case_model_quiesce_read_own_waiters``
+     - listed
+   * - A quiescing region's read-own after the walk passed its set leaves it isolated while owning the line
+     - ``case_model_quiesce_read_own``
+     - listed
+   * - A completion still queued for a region at isolation reaches the reloaded accelerator
+     - ``case_model_stale_completion_after_reload``
+     - listed
+   * - Two requests to one line in consecutive cycles both miss the CAM and the line gets two heads
+     - ``case_model_same_line_back_to_back``
+     - listed, known issue
+   * - A lookup one cycle behind the decision that made its line a victim misses both the row and the victim buffer
+     - ``case_model_victim_forward``
+     - listed
+   * - A read parks on a victim slot in the cycle the slot is freed and is never woken
+     - ``case_model_park_on_freed_slot``
+     - listed
+   * - A newer allocation takes a freed slot ahead of the allocation FIFO head
+     - ``case_model_alloc_fifo_order``
+     - listed
+   * - An allocation joins the empty FIFO in the cycle its slot is freed and is never woken
+     - ``case_model_alloc_wake_same_cycle``
+     - listed
