@@ -1,0 +1,446 @@
+// Formal environment around cha_top
+
+module cha_formal_top
+  import cha_pkg::*;
+  import cha_formal_pkg::*;
+#(
+    // Cycles from the quiesce command to the quiesce-done interrupt
+    parameter int unsigned QUIESCE_BOUND = 16,
+    // Neighbours accept every message at once and memory answers without delay, which
+    // leaves the choices of requests, stores and beat order and reaches deeper in a proof
+    parameter bit PROMPT = 1'b1,
+    // Cycles after reset that follow the fixed opening, 0 for none
+    parameter int unsigned OPENING = 28
+) (
+    input logic                                 clk,
+    input cha_agent_choice_t                    host_choice_i,
+    input cha_agent_choice_t  [NUM_REGIONS-1:0] region_choice_i,
+    input cha_memory_choice_t                   memory_choice_i,
+    input logic                                 quiesce_choice_i
+);
+
+  localparam int unsigned NUM_WRITES = 7;
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned QUIESCE_AGE_W = 8;
+  localparam int unsigned QUIESCE_REGION = 0;
+
+  // Reset for the first two cycles; the only state with an initial value
+  logic [1:0] reset_count_q = '0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    if (reset_count_q != 2'd2) reset_count_q <= reset_count_q + 1'b1;
+  end
+
+  assign rst_n = reset_count_q == 2'd2;
+
+  // Design under test
+  logic host_req_valid;
+  logic host_req_ready;
+  cha_req_t host_req;
+  logic host_snp_valid;
+  logic host_snp_ready;
+  cha_snp_t host_snp;
+  logic host_rsp_in_valid;
+  logic host_rsp_in_ready;
+  cha_rsp_t host_rsp_in;
+  logic host_rsp_out_valid;
+  logic host_rsp_out_ready;
+  cha_rsp_t host_rsp_out;
+  logic host_dat_in_valid;
+  logic host_dat_in_ready;
+  cha_dat_t host_dat_in;
+  logic host_dat_out_valid;
+  logic host_dat_out_ready;
+  cha_dat_t host_dat_out;
+  logic [NUM_REGIONS-1:0] region_req_valid;
+  cha_req_t [NUM_REGIONS-1:0] region_req;
+  logic [NUM_REGIONS-1:0] region_credit;
+  logic [NUM_REGIONS-1:0][EPOCH_W-1:0] region_epoch;
+  logic [NUM_REGIONS-1:0] region_snp_valid;
+  logic [NUM_REGIONS-1:0] region_snp_ready;
+  cha_snp_t [NUM_REGIONS-1:0] region_snp;
+  logic [NUM_REGIONS-1:0] region_rsp_in_valid;
+  logic [NUM_REGIONS-1:0] region_rsp_in_ready;
+  cha_rsp_t [NUM_REGIONS-1:0] region_rsp_in;
+  logic [NUM_REGIONS-1:0] region_rsp_out_valid;
+  logic [NUM_REGIONS-1:0] region_rsp_out_ready;
+  cha_rsp_t [NUM_REGIONS-1:0] region_rsp_out;
+  logic [NUM_REGIONS-1:0] region_dat_in_valid;
+  logic [NUM_REGIONS-1:0] region_dat_in_ready;
+  cha_dat_t [NUM_REGIONS-1:0] region_dat_in;
+  logic [NUM_REGIONS-1:0] region_dat_out_valid;
+  logic [NUM_REGIONS-1:0] region_dat_out_ready;
+  cha_dat_t [NUM_REGIONS-1:0] region_dat_out;
+  logic axi_ar_valid;
+  logic axi_ar_ready;
+  cha_axi_ax_t axi_ar;
+  logic axi_r_valid;
+  logic axi_r_ready;
+  cha_axi_r_t axi_r;
+  logic axi_aw_valid;
+  logic axi_aw_ready;
+  cha_axi_ax_t axi_aw;
+  logic axi_w_valid;
+  logic axi_w_ready;
+  cha_axi_w_t axi_w;
+  logic axi_b_valid;
+  logic axi_b_ready;
+  cha_axi_b_t axi_b;
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+
+  cha_top u_cha_top (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .instance_id_i         (FORMAL_INSTANCE),
+      .host_req_valid_i      (host_req_valid),
+      .host_req_ready_o      (host_req_ready),
+      .host_req_i            (host_req),
+      .host_snp_valid_o      (host_snp_valid),
+      .host_snp_ready_i      (host_snp_ready),
+      .host_snp_o            (host_snp),
+      .host_rsp_in_valid_i   (host_rsp_in_valid),
+      .host_rsp_in_ready_o   (host_rsp_in_ready),
+      .host_rsp_in_i         (host_rsp_in),
+      .host_rsp_out_valid_o  (host_rsp_out_valid),
+      .host_rsp_out_ready_i  (host_rsp_out_ready),
+      .host_rsp_out_o        (host_rsp_out),
+      .host_dat_in_valid_i   (host_dat_in_valid),
+      .host_dat_in_ready_o   (host_dat_in_ready),
+      .host_dat_in_i         (host_dat_in),
+      .host_dat_out_valid_o  (host_dat_out_valid),
+      .host_dat_out_ready_i  (host_dat_out_ready),
+      .host_dat_out_o        (host_dat_out),
+      .region_req_valid_i    (region_req_valid),
+      .region_req_i          (region_req),
+      .region_credit_o       (region_credit),
+      .region_epoch_o        (region_epoch),
+      .region_snp_valid_o    (region_snp_valid),
+      .region_snp_ready_i    (region_snp_ready),
+      .region_snp_o          (region_snp),
+      .region_rsp_in_valid_i (region_rsp_in_valid),
+      .region_rsp_in_ready_o (region_rsp_in_ready),
+      .region_rsp_in_i       (region_rsp_in),
+      .region_rsp_out_valid_o(region_rsp_out_valid),
+      .region_rsp_out_ready_i(region_rsp_out_ready),
+      .region_rsp_out_o      (region_rsp_out),
+      .region_dat_in_valid_i (region_dat_in_valid),
+      .region_dat_in_ready_o (region_dat_in_ready),
+      .region_dat_in_i       (region_dat_in),
+      .region_dat_out_valid_o(region_dat_out_valid),
+      .region_dat_out_ready_i(region_dat_out_ready),
+      .region_dat_out_o      (region_dat_out),
+      .axi_ar_valid_o        (axi_ar_valid),
+      .axi_ar_ready_i        (axi_ar_ready),
+      .axi_ar_o              (axi_ar),
+      .axi_r_valid_i         (axi_r_valid),
+      .axi_r_ready_o         (axi_r_ready),
+      .axi_r_i               (axi_r),
+      .axi_aw_valid_o        (axi_aw_valid),
+      .axi_aw_ready_i        (axi_aw_ready),
+      .axi_aw_o              (axi_aw),
+      .axi_w_valid_o         (axi_w_valid),
+      .axi_w_ready_i         (axi_w_ready),
+      .axi_w_o               (axi_w),
+      .axi_b_valid_i         (axi_b_valid),
+      .axi_b_ready_o         (axi_b_ready),
+      .axi_b_i               (axi_b),
+      .apb_psel_i            (apb_psel),
+      .apb_penable_i         (apb_penable),
+      .apb_pwrite_i          (apb_pwrite),
+      .apb_paddr_i           (apb_paddr),
+      .apb_pwdata_i          (apb_pwdata),
+      .apb_pstrb_i           (4'hf),
+      .apb_pprot_i           (3'd0),
+      .apb_prdata_o          (apb_prdata),
+      .apb_pready_o          (apb_pready),
+      .apb_pslverr_o         (apb_pslverr),
+      .irq_o                 (irq)
+  );
+
+  // Count cycles of the opening
+  localparam int unsigned CYCLE_W = 6;
+  logic [CYCLE_W-1:0] cycle_q;
+  logic opening;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_q <= '0;
+    else if (cycle_q != '1) cycle_q <= cycle_q + 1'b1;
+  end
+
+  assign opening = int'(cycle_q) < OPENING;
+
+  // Software: open window 0 of each region over every line, enable both, enable the
+  // quiesce-done interrupts, and later quiesce region 0 once if the choice says so
+  logic [STEP_W-1:0] step_q;
+  logic access_q;
+  logic quiesce_sent_q;
+  logic quiesce_access;
+  logic [QUIESCE_AGE_W-1:0] quiesce_age_q;
+  logic [APB_ADDR_W-1:0] write_addr;
+  logic [APB_DATA_W-1:0] write_data;
+  logic programmed;
+
+  always_comb begin
+    write_addr = '0;
+    write_data = '0;
+    case (step_q)
+      3'd0: {write_addr, write_data} = {12'h110, 32'hffff_ffc0};
+      3'd1: {write_addr, write_data} = {12'h128, 32'h0000_0001};
+      3'd2: {write_addr, write_data} = {12'h104, 32'h0000_0002};
+      3'd3: {write_addr, write_data} = {12'h150, 32'hffff_ffc0};
+      3'd4: {write_addr, write_data} = {12'h168, 32'h0000_0001};
+      3'd5: {write_addr, write_data} = {12'h144, 32'h0000_0002};
+      3'd6: {write_addr, write_data} = {12'h024, 32'h0000_0003};
+      default: {write_addr, write_data} = {12'h104, 32'h0000_0001};
+    endcase
+  end
+
+  assign quiesce_access = step_q == STEP_W'(NUM_WRITES) && !quiesce_sent_q
+                          && (quiesce_choice_i && !opening || access_q);
+  assign programmed = step_q == STEP_W'(NUM_WRITES);
+  assign apb_psel = !programmed || quiesce_access;
+  assign apb_penable = access_q;
+  assign apb_pwrite = 1'b1;
+  assign apb_paddr = write_addr;
+  assign apb_pwdata = write_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+      access_q <= 1'b0;
+      quiesce_sent_q <= 1'b0;
+      quiesce_age_q <= '0;
+    end else begin
+      access_q <= apb_psel && !access_q;
+      if (apb_psel && access_q && step_q < STEP_W'(NUM_WRITES)) step_q <= step_q + 1'b1;
+      if (quiesce_access && access_q) quiesce_sent_q <= 1'b1;
+      if (quiesce_sent_q && quiesce_age_q != '1) quiesce_age_q <= quiesce_age_q + 1'b1;
+    end
+  end
+
+  // Requesters
+  cha_line_state_e [NUM_PORTS-1:0][NUM_LINES-1:0] line_state;
+  logic [NUM_PORTS-1:0][NUM_LINES-1:0] line_grant;
+  logic [NUM_PORTS-1:0] wrong_answer;
+  logic [NUM_PORTS-1:0] agent_idle;
+  logic [NUM_PORTS-1:0] requests_enabled;
+
+  // The quiescing region stops sending when the command is written, so nothing it sends
+  // can arrive after its isolation
+  always_comb begin
+    requests_enabled = '1;
+    if (quiesce_sent_q || quiesce_access) requests_enabled[QUIESCE_REGION] = 1'b0;
+  end
+
+  // Choices. The opening is a fixed script with no choice, so a bounded proof spends its
+  // depth on the free cycles after it: the host reads line 1 unique and writes it, and
+  // region 0 reads line 0 for ownership and writes it. Readiness is fixed when prompt.
+  cha_agent_choice_t host_choice;
+  cha_agent_choice_t [NUM_REGIONS-1:0] region_choice;
+  cha_memory_choice_t memory_choice;
+
+  always_comb begin
+    host_choice   = host_choice_i;
+    region_choice = region_choice_i;
+    memory_choice = memory_choice_i;
+    if (opening) begin
+      host_choice = '0;
+      region_choice = '0;
+      host_choice.req_go = cycle_q == CYCLE_W'(4);
+      host_choice.req_line = 1'b1;
+      host_choice.req_kind = 1'b1;
+      host_choice.store_go = 1'b1;
+      host_choice.store_line = 1'b1;
+      region_choice[0].req_go = cycle_q == CYCLE_W'(8);
+      region_choice[0].store_go = 1'b1;
+    end
+    if (PROMPT || opening) begin
+      {host_choice.snp_ready, host_choice.rsp_ready, host_choice.dat_ready} = '1;
+      for (int r = 0; r < NUM_REGIONS; r++)
+      {region_choice[r].snp_ready, region_choice[r].rsp_ready, region_choice[r].dat_ready} = '1;
+      memory_choice = '1;
+    end
+  end
+
+  cha_formal_agent #(
+      .IS_HOST(1'b1)
+  ) u_host (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .choice_i          (host_choice),
+      .requests_enabled_i(requests_enabled[HOST_PORT]),
+      .epoch_i           ('0),
+      .credit_i          (1'b0),
+      .req_valid_o       (host_req_valid),
+      .req_ready_i       (host_req_ready),
+      .req_o             (host_req),
+      .snp_valid_i       (host_snp_valid),
+      .snp_ready_o       (host_snp_ready),
+      .snp_i             (host_snp),
+      .rsp_in_valid_o    (host_rsp_in_valid),
+      .rsp_in_ready_i    (host_rsp_in_ready),
+      .rsp_in_o          (host_rsp_in),
+      .dat_in_valid_o    (host_dat_in_valid),
+      .dat_in_ready_i    (host_dat_in_ready),
+      .dat_in_o          (host_dat_in),
+      .rsp_out_valid_i   (host_rsp_out_valid),
+      .rsp_out_ready_o   (host_rsp_out_ready),
+      .rsp_out_i         (host_rsp_out),
+      .dat_out_valid_i   (host_dat_out_valid),
+      .dat_out_ready_o   (host_dat_out_ready),
+      .dat_out_i         (host_dat_out),
+      .line_state_o      (line_state[HOST_PORT]),
+      .grant_o           (line_grant[HOST_PORT]),
+      .wrong_answer_o    (wrong_answer[HOST_PORT]),
+      .idle_o            (agent_idle[HOST_PORT])
+  );
+
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
+    cha_formal_agent #(
+        .IS_HOST(1'b0)
+    ) u_region (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .choice_i          (region_choice[r]),
+        .requests_enabled_i(requests_enabled[r]),
+        .epoch_i           (region_epoch[r]),
+        .credit_i          (region_credit[r]),
+        .req_valid_o       (region_req_valid[r]),
+        .req_ready_i       (1'b1),
+        .req_o             (region_req[r]),
+        .snp_valid_i       (region_snp_valid[r]),
+        .snp_ready_o       (region_snp_ready[r]),
+        .snp_i             (region_snp[r]),
+        .rsp_in_valid_o    (region_rsp_in_valid[r]),
+        .rsp_in_ready_i    (region_rsp_in_ready[r]),
+        .rsp_in_o          (region_rsp_in[r]),
+        .dat_in_valid_o    (region_dat_in_valid[r]),
+        .dat_in_ready_i    (region_dat_in_ready[r]),
+        .dat_in_o          (region_dat_in[r]),
+        .rsp_out_valid_i   (region_rsp_out_valid[r]),
+        .rsp_out_ready_o   (region_rsp_out_ready[r]),
+        .rsp_out_i         (region_rsp_out[r]),
+        .dat_out_valid_i   (region_dat_out_valid[r]),
+        .dat_out_ready_o   (region_dat_out_ready[r]),
+        .dat_out_i         (region_dat_out[r]),
+        .line_state_o      (line_state[r]),
+        .grant_o           (line_grant[r]),
+        .wrong_answer_o    (wrong_answer[r]),
+        .idle_o            (agent_idle[r])
+    );
+  end
+
+  // Memory
+  cha_formal_memory u_memory (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .choice_i  (memory_choice),
+      .ar_valid_i(axi_ar_valid),
+      .ar_ready_o(axi_ar_ready),
+      .ar_i      (axi_ar),
+      .r_valid_o (axi_r_valid),
+      .r_ready_i (axi_r_ready),
+      .r_o       (axi_r),
+      .aw_valid_i(axi_aw_valid),
+      .aw_ready_o(axi_aw_ready),
+      .w_valid_i (axi_w_valid),
+      .w_ready_o (axi_w_ready),
+      .w_i       (axi_w),
+      .b_valid_o (axi_b_valid),
+      .b_ready_i (axi_b_ready),
+      .b_o       (axi_b)
+  );
+
+  // Holders of each line, from the requesters' own states
+  logic [NUM_LINES-1:0][NUM_PORTS-1:0] holds;
+  logic [NUM_LINES-1:0][NUM_PORTS-1:0] holds_exclusive;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        holds[l][p] = line_state[p][l] != LINE_INVALID;
+        holds_exclusive[l][p] = line_state[p][l] inside {LINE_EXCLUSIVE, LINE_DIRTY};
+      end
+    end
+  end
+
+  // At most one owner per line: an exclusive holder is the only holder
+  function automatic logic one_owner(logic [NUM_PORTS-1:0] holder, logic [NUM_PORTS-1:0] exclusive);
+    return exclusive == '0 || (holder == exclusive && (exclusive & (exclusive - 1'b1)) == '0);
+  endfunction
+
+  // A grant or write-partial data request finds every other requester recalled or snooped
+  function automatic logic grant_alone(logic [NUM_PORTS-1:0] holder, int unsigned port);
+    logic [NUM_PORTS-1:0] others;
+    others = holder;
+    others[port] = 1'b0;
+    return others == '0;
+  endfunction
+
+  logic [NUM_LINES-1:0] owner_ok;
+  logic [NUM_LINES-1:0] inclusion_ok;
+  logic response_ok;
+  logic quiesce_live;
+  logic quiesce_clean;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LINES; l++) begin
+      owner_ok[l] = one_owner(holds[l], holds_exclusive[l]);
+      inclusion_ok[l] = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (line_grant[p][l] && !grant_alone(holds[l], p)) inclusion_ok[l] = 1'b0;
+      end
+    end
+    response_ok = wrong_answer == '0;
+    quiesce_live = !quiesce_sent_q || irq || int'(quiesce_age_q) < QUIESCE_BOUND;
+    quiesce_clean = !irq || (agent_idle[QUIESCE_REGION]
+                             && line_state[QUIESCE_REGION] == {NUM_LINES{LINE_INVALID}});
+  end
+
+  // Reach: a region owns line 0, and the host later gets it
+  logic region_owned_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) region_owned_q <= 1'b0;
+    else if (holds[0][0] || holds[0][1]) region_owned_q <= 1'b1;
+  end
+
+  // Properties
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+`ifdef CHA_COVER
+      c_region_owns : cover (holds[0][0]);
+      c_recall_data :
+      cover (region_rsp_in_valid[0] && region_rsp_in_ready[0]
+                            && region_rsp_in[0].opcode == RSP_SNP_ACK_DATA);
+      c_host_after_region : cover (line_grant[HOST_PORT][0] && region_owned_q);
+      c_quiesce_done : cover (irq);
+      c_quiesce_recall : cover (quiesce_sent_q && holds[0][QUIESCE_REGION]);
+      c_quiesce_deadline : cover (int'(quiesce_age_q) == QUIESCE_BOUND);
+`endif
+`ifdef CHA_PROVE_ONE_OWNER
+      a_one_owner : assert (owner_ok == '1);
+`endif
+`ifdef CHA_PROVE_INCLUSION
+      a_inclusion : assert (inclusion_ok == '1);
+`endif
+`ifdef CHA_PROVE_ONE_RESPONSE
+      a_one_response : assert (response_ok);
+`endif
+`ifdef CHA_PROVE_QUIESCE
+      a_quiesce_bound : assert (quiesce_live);
+      a_quiesce_drained : assert (quiesce_clean);
+`endif
+    end
+  end
+
+endmodule
