@@ -22,7 +22,8 @@ in ``build/model/``. The script prints the number of states and the run time
 of every configuration and exits non-zero if any configuration finds an error
 or cannot be built. It is not part of CI. You can select configurations with
 ``RUNS`` (for example ``RUNS=cha_protocol_victims bash model/run.sh``) and the
-checker threads with ``THREADS`` (default 8).
+checker threads with ``THREADS`` (default 8). An optional first argument names
+the build folder.
 
 A configuration is the model with some constants overridden. The script
 writes the changed copy next to the checker, so a counterexample trace in
@@ -33,7 +34,64 @@ that each property can fail and that each rule is needed. A cover of a
 feature that a configuration leaves out (failure in ``victims``, for
 example) is met trivially.
 
-RESULTS_TABLE
+.. list-table:: Results of ``make model``
+   :header-rows: 1
+   :widths: 34 16 14 36
+
+   * - Run
+     - States
+     - Check time
+     - Result
+   * - ``cha_protocol_victims``
+     - 604,292
+     - 7 s
+     - no error, 9 covers hit
+   * - ``cha_protocol_regions``
+     - 4,662,758
+     - 33 s
+     - no error, 9 covers hit
+   * - ``cha_protocol_victim_fail``
+     - 7,319,894
+     - 69 s
+     - no error, 9 covers hit
+   * - ``cha_protocol_no_read_own_recall``
+     - 6,627
+     - 0 s
+     - expected error found
+   * - ``cha_protocol_no_outbound_drain``
+     - 17,596
+     - 1 s
+     - expected error found
+   * - ``cha_pipeline_base``
+     - 291,802
+     - 36 s
+     - no error, 5 covers hit
+   * - ``cha_pipeline_no_insert_bypass``
+     - 8
+     - 0 s
+     - expected error found
+   * - ``cha_pipeline_no_victim_forward``
+     - 7,139
+     - 0 s
+     - expected error found
+   * - ``cha_pipeline_no_park_check``
+     - 2,448
+     - 0 s
+     - expected error found
+   * - ``cha_pipeline_no_reserve``
+     - 168,337
+     - 13 s
+     - expected error found
+   * - ``cha_pipeline_no_level_wake``
+     - 42,365
+     - 3 s
+     - expected error found
+
+The figures above were measured by ``make model`` (rumur v2025.02.02, eight
+checker threads) on an eight-core machine shared with other jobs. The check
+times do not include generating and compiling the checkers, which took
+between half a minute and four minutes each, so the whole target took about
+15 minutes. Every check stays well inside the five-minute limit.
 
 Message-level model
 -------------------
@@ -115,6 +173,13 @@ data that it was owed, and cleared by the next full-line store.
        forward is reported as a deadlock.
    * - isolation
      - An isolated region holds nothing and the filter names it nowhere.
+
+Cover statements show that the races these properties are meant for are
+reached: a victim, a request parked on it, a host writeback or clean-unique
+crossing a snoop, a region writeback crossing a recall, a merged
+write-partial, poisoned data at the host, isolation after a quiesce, a
+failure, a cancelled request of the failed region, a scrub that poisons a
+line and a victim written back poisoned.
 
 Order on a line is not a separate property. The model serializes by wait
 list, and a transaction that overtook another (a snoop ahead of the data of
@@ -402,9 +467,10 @@ fail.
        heads.
      - ``model_same_line_back_to_back``
    * - ``no_victim_forward``
-     - A read of line A allocates, a read of B one cycle behind makes A a
-       victim, and a read of A one cycle behind B misses both the stale row
-       and the victim buffer it compared before the victim was written.
+     - Line A is in the row. A read of B makes A a victim, and a request
+       for A (a writeback in the shortest trace) one cycle behind it misses
+       both the forwarded row and the victim buffer, which it compared
+       before the victim was written.
      - ``model_victim_forward``
    * - ``no_park_check``
      - A read of victim line A compares the victim buffer in the cycle
@@ -427,8 +493,36 @@ fail.
 Test cases
 ----------
 
-Each counterexample has a directed case in ``dv/tests/cases/`` (prefix
-``model_``). The pipeline races depend on exact cycles that a top-level case
-cannot force, so those cases repeat the race with a sweep of delays. They
-are most useful at the formal size, where one set has two ways and the victim
-buffer one slot.
+Each counterexample has a directed case in ``dv/tests/cases/``. The pipeline
+races depend on exact cycles that a top-level case cannot force, so those
+cases repeat the race with a sweep of delays. They are meant for the formal
+size, where one set has two ways and the victim buffer one slot. Lines whose
+index differs by a multiple of 0x200 share a set at either size.
+
+.. list-table:: Directed cases
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Race
+   * - ``model_quiesce_read_own``
+     - read-own and store from a quiescing region after the walk has passed
+   * - ``model_quiesce_read_own_waiters``
+     - read-own from a quiescing region with the other requesters queued on
+       its line
+   * - ``model_stale_completion_after_reload``
+     - evict completion held at the region across a quiesce and re-enable
+   * - ``model_same_line_back_to_back``
+     - three requests to one line in consecutive cycles
+   * - ``model_victim_forward``
+     - request for a line one cycle behind the decision that evicts it
+   * - ``model_park_on_freed_slot``
+     - victim hit that reaches the decision stage as the slot frees
+   * - ``model_alloc_fifo_order``
+     - two allocations queued for a busy victim slot
+   * - ``model_alloc_wake_same_cycle``
+     - allocation that queues for the slot in the cycle it frees
+
+The quiesce cases use the ``quiesce`` and ``wait_region`` commands and the
+stale-completion case also holds the region's responses, so they need the
+testbench to support those commands.

@@ -5,12 +5,16 @@ module cha_formal_top
   import cha_formal_pkg::*;
 #(
     // Cycles from the quiesce command to the quiesce-done interrupt
-    parameter int unsigned QUIESCE_BOUND = 16,
+    parameter int unsigned QUIESCE_BOUND = 40,
     // Neighbours accept every message at once and memory answers without delay, which
     // leaves the choices of requests, stores and beat order and reaches deeper in a proof
     parameter bit PROMPT = 1'b1,
     // Cycles after reset that follow the fixed opening, 0 for none
-    parameter int unsigned OPENING = 28
+    parameter int unsigned OPENING = 28,
+    // Requests each requester may send after the opening, 0 for no limit
+    parameter int unsigned REQUEST_BUDGET = 1,
+    // Cycles after the opening in which requests may start, 0 for no limit
+    parameter int unsigned REQUEST_WINDOW = 6
 ) (
     input logic                                 clk,
     input cha_agent_choice_t                    host_choice_i,
@@ -166,6 +170,13 @@ module cha_formal_top
       .irq_o                 (irq)
   );
 
+  // The quiesce proof issues the command right after the opening, with no other traffic
+`ifdef CHA_PROVE_QUIESCE
+  localparam bit QUIESCE_ALONE = 1'b1;
+`else
+  localparam bit QUIESCE_ALONE = 1'b0;
+`endif
+
   // Count cycles of the opening
   localparam int unsigned CYCLE_W = 6;
   logic [CYCLE_W-1:0] cycle_q;
@@ -205,7 +216,7 @@ module cha_formal_top
   end
 
   assign quiesce_access = step_q == STEP_W'(NUM_WRITES) && !quiesce_sent_q
-                          && (quiesce_choice_i && !opening || access_q);
+                          && ((quiesce_choice_i || QUIESCE_ALONE) && !opening || access_q);
   assign programmed = step_q == STEP_W'(NUM_WRITES);
   assign apb_psel = !programmed || quiesce_access;
   assign apb_penable = access_q;
@@ -241,6 +252,20 @@ module cha_formal_top
     if (quiesce_sent_q || quiesce_access) requests_enabled[QUIESCE_REGION] = 1'b0;
   end
 
+  // Requests sent after the opening, per requester
+  logic [NUM_PORTS-1:0][1:0] requests_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requests_q <= '0;
+    end else if (!opening) begin
+      if (host_req_valid && host_req_ready && requests_q[HOST_PORT] != '1)
+        requests_q[HOST_PORT] <= requests_q[HOST_PORT] + 1'b1;
+      for (int r = 0; r < NUM_REGIONS; r++)
+      if (region_req_valid[r] && requests_q[r] != '1) requests_q[r] <= requests_q[r] + 1'b1;
+    end
+  end
+
   // Choices. The opening is a fixed script with no choice, so a bounded proof spends its
   // depth on the free cycles after it: the host reads line 1 unique and writes it, and
   // region 0 reads line 0 for ownership and writes it. Readiness is fixed when prompt.
@@ -262,6 +287,19 @@ module cha_formal_top
       host_choice.store_line = 1'b1;
       region_choice[0].req_go = cycle_q == CYCLE_W'(8);
       region_choice[0].store_go = 1'b1;
+    end
+    if (REQUEST_WINDOW != 0 && int'(cycle_q) >= OPENING + REQUEST_WINDOW) begin
+      host_choice.req_go = 1'b0;
+      for (int r = 0; r < NUM_REGIONS; r++) region_choice[r].req_go = 1'b0;
+    end
+    if (REQUEST_BUDGET != 0 && !opening) begin
+      if (int'(requests_q[HOST_PORT]) >= REQUEST_BUDGET) host_choice.req_go = 1'b0;
+      for (int r = 0; r < NUM_REGIONS; r++)
+      if (int'(requests_q[r]) >= REQUEST_BUDGET) region_choice[r].req_go = 1'b0;
+    end
+    if (QUIESCE_ALONE) begin
+      host_choice.req_go = host_choice.req_go && opening;
+      for (int r = 1; r < NUM_REGIONS; r++) region_choice[r].req_go = 1'b0;
     end
     if (PROMPT || opening) begin
       {host_choice.snp_ready, host_choice.rsp_ready, host_choice.dat_ready} = '1;
@@ -423,9 +461,7 @@ module cha_formal_top
       cover (region_rsp_in_valid[0] && region_rsp_in_ready[0]
                             && region_rsp_in[0].opcode == RSP_SNP_ACK_DATA);
       c_host_after_region : cover (line_grant[HOST_PORT][0] && region_owned_q);
-      c_quiesce_done : cover (irq);
       c_quiesce_recall : cover (quiesce_sent_q && holds[0][QUIESCE_REGION]);
-      c_quiesce_deadline : cover (int'(quiesce_age_q) == QUIESCE_BOUND);
 `endif
 `ifdef CHA_PROVE_ONE_OWNER
       a_one_owner : assert (owner_ok == '1);

@@ -1,6 +1,13 @@
+# Reachability of the proof scenarios
+#
+# Cover points in the safety environment: a region owns a line, a recall is answered with
+# data, the host is granted a line a region owned before, and region 0 is quiesced while
+# it owns a line. Each must be reached within the depth below, so the safety depth covers
+# a handover of an owned line.
+
 [options]
 mode cover
-depth 36
+depth 54
 multiclock off
 
 [engines]

@@ -1497,3 +1497,14 @@ cover "a region is isolated after a quiesce"
 
 cover "a region fails"
   !FAIL | exists r: Region do ctl[r] = RC_FAILED end;
+
+cover "a decided request of a failed region is cancelled"
+  !FAIL | exists l: Line do txn[l].active & txn[l].cancel end;
+
+cover "the scrub poisons a line"
+  !FAIL | exists l: Line do
+    txn[l].active & txn[l].op = OP_WALK & txn[l].dirty & txn[l].slot = POISON()
+  end;
+
+cover "a victim is written back poisoned"
+  !FAIL | NL = 1 | (vb.st = V_SNP & vb.dirty & vb.slot = POISON());

@@ -3,10 +3,11 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build="$root/build/model"
+build="${1:-$root/build/model}"
 threads="${THREADS:-8}"
 only="${RUNS:-}"
 status=0
+ran=0
 
 # Each run is a model, a configuration name, the constants it overrides and,
 # for a run with one rule taken out, the error that the checker must report
@@ -42,6 +43,7 @@ for run in "${runs[@]}"; do
   fi
   src="$root/model/$model.m"
   expect=""
+  ran=$((ran + 1))
   echo "model: $name: generating"
 
   # Apply the configuration's constants
@@ -113,8 +115,11 @@ for run in "${runs[@]}"; do
   fi
 done
 
-if [ $status -eq 0 ]; then
-  echo "model: all runs passed"
+if [ $ran -eq 0 ]; then
+  echo "model: no run matches RUNS=$only"
+  status=1
+elif [ $status -eq 0 ]; then
+  echo "model: all $ran runs passed"
 else
   echo "model: some runs failed"
 fi

@@ -1,9 +1,5 @@
 #!/bin/bash
-# Draw mutant lines across the RTL units and append them to the mutant table
-#
-# Usage: draw.sh [COUNT]
-# Half of the lines are drawn from control logic and half from the rest, round-robin over
-# the units so that every unit gets its share. The table is only ever appended to.
+# Mutant draw: draw.sh [COUNT]
 set -eu
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -13,15 +9,19 @@ count=${1:-30}
 seed=${MUTANT_SEED:-cartmel-ha}
 units="ingress tracker snoop_filter snoop_engine mem_if data_buffer region_ctrl"
 
-# Test that should catch a fault in each unit
+# Test that should catch a fault in each unit, and in a few files of their own
 declare -A unit_test=(
-  [ingress]=mixed_random
+  [ingress]=mixed_random_all_regions
   [tracker]=mixed_random
   [snoop_filter]=filter_overflow
   [snoop_engine]=hot_lines
-  [mem_if]=raw_order
-  [data_buffer]=write_partial_order
-  [region_ctrl]=mixed_random
+  [mem_if]=mixed_random
+  [data_buffer]=mixed_random
+  [region_ctrl]=quiesce_reenable
+)
+declare -A file_test=(
+  [rtl/region_ctrl/cha_regs.sv]=errors
+  [rtl/region_ctrl/cha_error_log.sv]=errors
 )
 
 mkdir -p "$work"
@@ -80,6 +80,8 @@ draw_class() {
   done
 }
 
+# Draw half from control logic and half from the rest, round-robin over the units, and
+# only ever append to the table
 control=$((count / 2))
 {
   draw_class control "$control"
@@ -91,7 +93,7 @@ while IFS=$'\t' read -r file line class operators text; do
   operator=$(tr ',' '\n' <<< "$operators" | shuf -n 1 --random-source=<(random_source "$file$line"))
   new=$(python3 dv/mutants/operators.py apply "$operator" <<< "$text")
   unit=$(cut -d/ -f2 <<< "$file")
-  test=${unit_test[$unit]}
+  test=${file_test[$file]:-${unit_test[$unit]}}
   test_seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests/tests.list)
   next_id=$((next_id + 1))
   id=$(printf "M%02d" "$next_id")

@@ -1,9 +1,5 @@
 #!/bin/bash
-# Run mutants of the table, each on its own copy of rtl/, against the test named in its row
-#
-# Usage: run.sh [WORK_DIR] [ID...]
-# A mutant is killed when its test fails, the testbench watchdog included. A build error,
-# a line that no longer matches and a wall-clock time-out are reported apart and are no kill.
+# Mutant runner: run.sh [WORK_DIR] [ID...]
 set -u
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -11,6 +7,7 @@ table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
 work=${1:-$repo/build/mutants}
 shift || true
 limit=${MUTANT_TIME_LIMIT:-1200}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$work"
 
 if [ ! -f "$table" ]; then
@@ -18,35 +15,36 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
-killed=0
-survived=0
-broken=0
-timed_out=0
-gone=0
-total_start=$(date +%s)
-
-while IFS=$'\t' read -r id file line old new operator class test seed; do
-  case "$id" in
-    M[0-9]*) ;;
-    *) continue ;;
-  esac
-  if [ "$#" -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
-    continue
+# Run one test on one copy of rtl/ and print its verdict word. A failed test kills the
+# mutant, the testbench watchdog included; a build error or a wall-clock time-out does not.
+run_test() {
+  local test=$1 seed=$2 rtl=$3 dir=$4
+  timeout "$limit" make -s -C "$repo" sim TEST="$test" SEED="$seed" RTL_DIR="$rtl" \
+    BUILD="$dir/build" > "$dir/sim.log" 2>&1
+  local code=$?
+  if [ "$code" -eq 124 ]; then
+    echo "time-out"
+  elif ! grep -q "^TEST $test starting" "$dir/sim.log"; then
+    echo "build-error"
+  elif [ "$code" -eq 0 ] && grep -q "^TEST $test PASSED" "$dir/sim.log"; then
+    echo "passed"
+  else
+    echo "failed"
   fi
+}
+
+# Plant one fault in a copy of rtl/ and run its test
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 operator=$6 class=$7 test=$8 seed=$9
+  local copy=$work/$id start verdict
   start=$(date +%s)
-  copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$repo/rtl" "$copy/rtl"
-
-  # Plant the fault, only where the line still reads as drawn
-  target=$copy/$file
-  if [ ! -f "$target" ] || [ "$(sed -n "${line}p" "$target")" != "$old" ]; then
-    echo "mutants: $id line gone ($file:$line)"
-    gone=$((gone + 1))
-    continue
-  fi
-  OLD_TEXT=$old NEW_TEXT=$new python3 - "$target" "$line" <<'EOF'
+  if [ ! -f "$copy/$file" ] || [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    verdict="line-gone"
+  else
+    OLD_TEXT=$old NEW_TEXT=$new python3 - "$copy/$file" "$line" << 'EOF'
 import os
 import sys
 path, number = sys.argv[1], int(sys.argv[2])
@@ -57,37 +55,70 @@ lines[number - 1] = os.environ["NEW_TEXT"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
 EOF
-
-  # Build check of the mutated design
-  sed "s#^rtl/#$copy/rtl/#" "$repo/rtl/cha_top.f" > "$copy/rtl.f"
-  if ! slang -q -f "$copy/rtl.f" --top cha_top > "$copy/build.log" 2>&1; then
-    echo "mutants: $id build error ($file:$line $operator), see $copy/build.log"
-    broken=$((broken + 1))
-    continue
+    sed "s#^rtl/#$copy/rtl/#" "$repo/rtl/cha_top.f" > "$copy/rtl.f"
+    if ! slang -q -f "$copy/rtl.f" --top cha_top > "$copy/build.log" 2>&1; then
+      verdict="build-error"
+    else
+      verdict=$(run_test "$test" "$seed" "$copy/rtl" "$copy")
+      case $verdict in
+        failed) verdict="killed" ;;
+        passed) verdict="survived" ;;
+      esac
+    fi
   fi
+  echo "$id $verdict $test $seed $(($(date +%s) - start)) $class $operator $file:$line" \
+    | tee "$copy.result"
+}
+export -f run_test run_mutant
+export repo work limit
 
-  # Run the test on the copy
-  timeout "$limit" make -s -C "$repo" sim TEST="$test" SEED="$seed" RTL_DIR="$copy/rtl" \
-    BUILD="$copy/build" > "$copy/sim.log" 2>&1
-  code=$?
-  seconds=$(($(date +%s) - start))
-  if [ "$code" -eq 124 ]; then
-    verdict="time-out"
-    timed_out=$((timed_out + 1))
-  elif ! grep -q "^TEST $test starting" "$copy/sim.log"; then
-    verdict="build error"
-    broken=$((broken + 1))
-  elif [ "$code" -eq 0 ] && grep -q "^TEST $test PASSED" "$copy/sim.log"; then
-    verdict="survived"
-    survived=$((survived + 1))
-  else
-    verdict="killed"
-    killed=$((killed + 1))
+# Select the rows to run
+selected=$work/selected.tsv
+awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | while IFS=$'\t' read -r id rest; do
+  if [ "$#" -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id"; then
+    printf '%s\t%s\n' "$id" "$rest"
   fi
-  echo "mutants: $id $verdict by $test seed $seed in $seconds s ($class, $operator, $file:$line)"
-done < "$table"
+done > "$selected"
 
+# Check that every test they name passes without a fault
+baseline_failed=""
+for pair in $(awk -F'\t' '{ print $8 ":" $9 }' "$selected" | sort -u); do
+  test=${pair%%:*}
+  seed=${pair##*:}
+  dir=$work/baseline_${test}_$seed
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  verdict=$(run_test "$test" "$seed" "$repo/rtl" "$dir")
+  echo "mutants: baseline $test seed $seed $verdict"
+  [ "$verdict" = "passed" ] || baseline_failed="$baseline_failed $test:$seed"
+done
+
+# Run the rows, several at once
+total_start=$(date +%s)
+rm -f "$work"/M*.result
+while IFS=$'\t' read -r id file line old new operator class test seed; do
+  case " $baseline_failed " in
+    *" $test:$seed "*)
+      mkdir -p "$work/$id"
+      echo "$id baseline-fails $test $seed 0 $class $operator $file:$line" | tee "$work/$id.result"
+      continue
+      ;;
+  esac
+  printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$operator" "$class" "$test" "$seed"
+done < "$selected" | xargs -0 -n 9 -P "$jobs" bash -c 'run_mutant "$@"' run_mutant
+
+# Summary
+results=$(cat "$work"/M*.result 2> /dev/null)
+count() {
+  grep -c " $1 " <<< "$results" || true
+}
+killed=$(count killed)
+survived=$(count survived)
+broken=$(count build-error)
+timed_out=$(count time-out)
+gone=$(count line-gone)
+baseline=$(count baseline-fails)
 echo "mutants: $killed killed, $survived survived, $broken build errors, $timed_out time-outs," \
-  "$gone lines gone, $(($(date +%s) - total_start)) s in all"
-echo "$killed passed, $((survived + broken + timed_out + gone)) failed"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$timed_out" -eq 0 ] && [ "$gone" -eq 0 ]
+  "$gone lines gone, $baseline with a failing baseline test, $(($(date +%s) - total_start)) s"
+echo "$killed passed, $((survived + broken + timed_out + gone + baseline)) failed"
+[ $((survived + broken + timed_out + gone + baseline)) -eq 0 ]

@@ -425,8 +425,7 @@ module cha_top_checker
         for (int w = 0; w < NUM_WIN_REGS; w++) begin
           if (apb_target.offset == RREG_WIN_FIRST + 6'(4 * w)) begin
             window_q[apb_target.region][w] <= strobe_merge(
-                window_q[apb_target.region][w], apb_pwdata_i, apb_pstrb_i, window_mask(w)
-            );
+                window_q[apb_target.region][w], apb_pwdata_i, apb_pstrb_i, window_mask(w));
           end
         end
       end
@@ -662,8 +661,14 @@ module cha_top_checker
   end
 
   // Region waits. A wait on a region that lasts past the programmed timeout fails the region,
-  // which the ports show only through STATE reads, so the checker infers the failure.
+  // which the ports show only through registers, so the checker infers the failure. Each
+  // wait is timed from its own start at the ports, which can be later than the home's start,
+  // so the inferred failure is never early. A region with some wait open for a whole timeout
+  // may have failed already, so its lines are then not held against other requesters.
   localparam int unsigned TIMEOUT_SLACK = 8;
+
+  int unsigned busy_age_q[NUM_REGIONS];
+  logic [NUM_REGIONS-1:0] region_busy;
 
   int unsigned snoop_age_q[NUM_REGIONS][NUM_TRACKERS];
   int unsigned ack_age_q[NUM_TRACKERS];
@@ -682,7 +687,11 @@ module cha_top_checker
         if (ack_owed_q[t] && ack_port_q[t] == cha_port_t'(r) && ack_age_q[t] > oldest)
           oldest = ack_age_q[t];
       end
-      region_overdue[r] = oldest >= timeout_q;
+      region_busy[r] = stall_age_q[r] != 0 || region_snp_valid_o[r] || snp_open_q[r] != '0
+                       || data_owed_q[r] != '0;
+      for (int t = 0; t < NUM_TRACKERS; t++)
+      if (ack_owed_q[t] && ack_port_q[t] == cha_port_t'(r)) region_busy[r] = 1'b1;
+      region_overdue[r] = busy_age_q[r] >= timeout_q;
       region_expired[r] = oldest > timeout_q + TIMEOUT_SLACK;
     end
   end
@@ -693,10 +702,11 @@ module cha_top_checker
       for (int r = 0; r < NUM_REGIONS; r++) begin
         data_owed_q[r] <= '0;
         stall_age_q[r] <= 0;
+        busy_age_q[r]  <= 0;
         for (int t = 0; t < NUM_TRACKERS; t++) begin
-          snoop_age_q[r][t] <= 0;
+          snoop_age_q[r][t]  <= 0;
           data_beats_q[r][t] <= '0;
-          data_age_q[r][t] <= 0;
+          data_age_q[r][t]   <= 0;
         end
       end
     end else begin
@@ -706,24 +716,25 @@ module cha_top_checker
                            || region_rsp_out_valid_o[r] && !region_rsp_out_ready_i[r]
                            || region_dat_out_valid_o[r] && !region_dat_out_ready_i[r])
                           ? stall_age_q[r] + 1 : 0;
+        busy_age_q[r] <= region_busy[r] ? busy_age_q[r] + 1 : 0;
         for (int t = 0; t < NUM_TRACKERS; t++) begin
           logic [BEATS-1:0] beats;
           snoop_age_q[r][t] <= snp_open_q[r][t] ? snoop_age_q[r][t] + 1 : 0;
-          data_age_q[r][t] <= data_owed_q[r][t] ? data_age_q[r][t] + 1 : 0;
+          data_age_q[r][t]  <= data_owed_q[r][t] ? data_age_q[r][t] + 1 : 0;
           beats = data_beats_q[r][t];
           if (port_dat_in_fire[r] && port_dat_in[r].trk_id == TXN_ID_W'(t))
             beats[port_dat_in[r].beat] = 1'b1;
           if (port_lost[r] || beats == '1) begin
-            data_owed_q[r][t] <= 1'b0;
+            data_owed_q[r][t]  <= 1'b0;
             data_beats_q[r][t] <= '0;
           end else begin
             data_beats_q[r][t] <= beats;
           end
         end
         if (rsp_answer[r] && port_rsp_out[r].opcode == RSP_COMP_DATAREQ && !port_lost[r]) begin
-          data_owed_q[r][TRK_W'(port_rsp_out[r].trk_id)] <= 1'b1;
+          data_owed_q[r][TRK_W'(port_rsp_out[r].trk_id)]  <= 1'b1;
           data_beats_q[r][TRK_W'(port_rsp_out[r].trk_id)] <= '0;
-          data_age_q[r][TRK_W'(port_rsp_out[r].trk_id)] <= 0;
+          data_age_q[r][TRK_W'(port_rsp_out[r].trk_id)]   <= 0;
         end
       end
     end
@@ -1084,10 +1095,18 @@ module cha_top_checker
         $error(
             "region %0d output active while isolated, failed or fenced: credit %0d snoop %0d response %0d data %0d",
             r,
-            $sampled(region_credit_o[r]),
-            $sampled(region_snp_valid_o[r]),
-            $sampled(region_rsp_out_valid_o[r]),
-            $sampled(region_dat_out_valid_o[r])
+            $sampled(
+                region_credit_o[r]
+            ),
+            $sampled(
+                region_snp_valid_o[r]
+            ),
+            $sampled(
+                region_rsp_out_valid_o[r]
+            ),
+            $sampled(
+                region_dat_out_valid_o[r]
+            )
         );
 
       // Epoch moves only on an enable, by one

@@ -575,8 +575,26 @@ module cha_tb;
       return;
     end
     failed_at = cycle;
-    ref_model.region_failed(r);
+    note($sformatf("region %0d failed: interrupt at cycle %0d", r, failed_at));
+    ref_model.region_failed(r, failed_at - 3);
     u_monitor.set_region_active(r, 0);
+
+    // Outputs of a failed region go idle within 2 cycles and stay idle
+    tick(2);
+    for (int i = 0; i < 50 && error_count == 0; i++) begin
+      if (region_snp_valid[r] || region_rsp_out_valid[r] || region_dat_out_valid[r] ||
+          region_credit[r])
+        fail($sformatf(
+             "region %0d output still active %0d cycles after it failed: snoop %0d response %0d data %0d credit %0d",
+             r,
+             i + 2,
+             region_snp_valid[r],
+             region_rsp_out_valid[r],
+             region_dat_out_valid[r],
+             region_credit[r]
+             ));
+      tick();
+    end
   endtask
 
   // Check a line's poison bits in memory word by word
@@ -1203,7 +1221,7 @@ module cha_tb;
       if (wait_start == 0 && region_snp_valid[0]) wait_start = cycle;
       if (failed_at == 0 && irq === 1'b1) begin
         failed_at = cycle;
-        ref_model.region_failed(0);
+        ref_model.region_failed(0, failed_at - 3);
         u_monitor.set_region_active(0, 0);
       end
       busy = 0;
@@ -2334,6 +2352,83 @@ module cha_tb;
     endcase
   endfunction
 
+  // Failures inside a case are found by polling IRQ_STATUS, since a case does not say when
+  bit case_running;
+  bit watcher_rearm;
+  logic [NUM_REGIONS-1:0] watcher_failed;
+
+  // A failed region owes and is owed nothing; its model is reloaded empty
+  task automatic handle_case_failure(int unsigned r, longint unsigned earliest);
+    watcher_failed[r] = 1;
+    ref_model.region_failed(r, earliest);
+    ref_model.set_hung(r, 0);
+    u_monitor.set_region_active(r, 0);
+    region[r].fail_region();
+  endtask
+
+  task automatic failure_watcher();
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] enables;
+    longint unsigned seen_at;
+    while (case_running && error_count == 0) begin
+      // Watch the failed bits of the regions still alive through the interrupt, whose
+      // rise is at most 2 cycles after the failure
+      enables = '0;
+      for (int r = 0; r < NUM_REGIONS; r++) if (!watcher_failed[r]) enables[4+r] = 1'b1;
+      u_apb.write(12'h024, enables);
+      tick(3);
+      watcher_rearm = 0;
+      while (case_running && !watcher_rearm && irq !== 1'b1 && error_count == 0) tick();
+      if (!case_running || watcher_rearm || !rst_n) continue;
+      seen_at = cycle;
+      u_apb.read(12'h020, status);
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        if (status[4+r] && !watcher_failed[r]) begin
+          note($sformatf(
+               "region %0d failed by cycle %0d; its requests and holds are dropped", r, seen_at));
+          handle_case_failure(r, seen_at - 3);
+        end
+      end
+    end
+  endtask
+
+  // A request sent with its own epoch and no credit, which the home must drop
+  task automatic send_stale_request(int unsigned r, cha_req_t req);
+    region[r].forced_q.push_back(req);
+  endtask
+
+  // Register offsets by the names of the register map; region registers as rN.NAME
+  function automatic int register_address(string name);
+    int region;
+    string field;
+    case (name)
+      "ID": return 'h000;
+      "CONFIG": return 'h004;
+      "TIMEOUT": return 'h010;
+      "WALK_LIMIT": return 'h014;
+      "IRQ_STATUS": return 'h020;
+      "IRQ_ENABLE": return 'h024;
+      "ERRLOG_STATUS": return 'h030;
+      "ERRLOG_INFO": return 'h034;
+      "ERRLOG_ADDR_LO": return 'h038;
+      "ERRLOG_ADDR_HI": return 'h03c;
+      "DROP_UNEXPECTED": return 'h044;
+      default: ;
+    endcase
+    if (name.len() < 4 || name.getc(0) != "r" || name.getc(2) != ".") return -1;
+    region = int'(name.getc(1)) - int'("0");
+    if (region < 0 || region >= NUM_REGIONS) return -1;
+    field = name.substr(3, name.len() - 1);
+    case (field)
+      "STATE": return 'h100 + 'h40 * region;
+      "WIN_ENABLE": return 'h128 + 'h40 * region;
+      "CREDITS": return 'h12c + 'h40 * region;
+      "DROP_STALE": return 'h130 + 'h40 * region;
+      "DROP_ISOLATED": return 'h134 + 'h40 * region;
+      default: return -1;
+    endcase
+  endfunction
+
   // Poll a region's STATE until it reads the named state; isolation or failure ends what
   // the reference model expects of the region
   task automatic wait_region_state_named(int unsigned r, string name, int line_number);
@@ -2363,7 +2458,7 @@ module cha_tb;
            ));
       return;
     end
-    if (want == REGION_FAILED) ref_model.region_failed(r);
+    if (want == REGION_FAILED && !watcher_failed[r]) handle_case_failure(r, 0);
     if (want == REGION_ISOLATED || want == REGION_FAILED) u_monitor.set_region_active(r, 0);
   endtask
 
@@ -2383,6 +2478,9 @@ module cha_tb;
   endfunction
 
   task automatic run_case(string name);
+    int unsigned commands;
+    cha_req_t stray;
+    logic [APB_DATA_W-1:0] value;
     string dirs[$];
     string path;
     string text;
@@ -2416,7 +2514,13 @@ module cha_tb;
     note($sformatf("running case %s", path));
     start();
     quiet_knobs();
+    case_running   = 1;
+    watcher_failed = '0;
+    fork
+      failure_watcher();
+    join_none
     line_number = 0;
+    commands = 0;
     while (!$feof(
         fd
     ) && error_count == 0) begin
@@ -2442,17 +2546,61 @@ module cha_tb;
           words[6],
           words[7]
       );
-      if (count <= 0) continue;
+
+      // Count the words found; some simulators return -1 once the line runs out of words
+      count = 0;
+      foreach (words[i]) if (words[i] != "") count = i + 1;
+      if (count == 0) continue;
+      commands++;
       why   = "";
       agent = parse_agent(words[0]);
       if (words[0] == "line") begin
         names[words[1]] = line_at(parse_number(words[2]));
       end else if (words[0] == "enable") begin
-        for (int i = 1; i < count; i++) enable_region(words[i].atoi());
+        for (int i = 1; i < count; i++) begin
+          // A re-enabled region is watched again, from a cleared failed bit
+          agent = words[i].atoi();
+          if (agent < NUM_REGIONS && watcher_failed[agent]) begin
+            u_apb.write(12'h020, 32'h1 << (4 + agent));
+            watcher_failed[agent] = 0;
+            watcher_rearm = 1;
+          end
+          // A region enabled after a failure is a new accelerator: nothing held, nothing queued
+          if (agent < NUM_REGIONS && region[agent].failed) begin
+            region[agent].reset();
+            for (int k = 0; k < NUM_KINDS; k++) region[agent].hold[k] = 0;
+          end
+          enable_region(agent);
+        end
       end else if (words[0] == "wait") begin
         tick(words[1].atoi());
       end else if (words[0] == "wait_idle") begin
         wait_idle($sformatf("case line %0d", line_number));
+      end else if (words[0] == "reset") begin
+        watcher_failed = '0;
+        apply_reset(10);
+        wait_filter_clear();
+        watcher_rearm = 1;
+      end else if (words[0] == "timeout") begin
+        u_apb.write(12'h010, words[1].atoi());
+      end else if (words[0] == "walk_limit") begin
+        u_apb.write(12'h014, words[1].atoi());
+      end else if (words[0] == "read_reg" || words[0] == "expect_reg") begin
+        if (register_address(words[1]) < 0) why = $sformatf("unknown register %s", words[1]);
+        else begin
+          u_apb.read(12'(register_address(words[1])), value);
+          note($sformatf("case line %0d: %s reads 0x%08h", line_number, words[1], value));
+          if (words[0] == "expect_reg" && value != 32'(parse_number(words[2])))
+            fail($sformatf(
+                 "case line %0d: %s reads 0x%08h, expected 0x%08h",
+                 line_number,
+                 words[1],
+                 value,
+                 32'(parse_number(
+                     words[2]
+                 ))
+                 ));
+        end
       end else if (words[0] == "quiesce") begin
         agent = words[1].atoi();
         if (words[1].len() == 0 || agent >= NUM_REGIONS) why = "bad region";
@@ -2464,7 +2612,11 @@ module cha_tb;
       end else if (words[0] == "mem") begin
         if (words[1] == "read_latency") u_memory.read_latency = words[2].atoi();
         else if (words[1] == "write_latency") u_memory.write_latency = words[2].atoi();
-        else why = "unknown memory knob";
+        else if (words[1] == "rresp_error" && names.exists(words[2]))
+          u_memory.inject_rresp_beats[names[words[2]]] = BEATS'(1) << words[3].atoi();
+        else if (words[1] == "bresp_error" && names.exists(words[2]))
+          u_memory.inject_bresp[names[words[2]]] = 1;
+        else why = "unknown memory knob or line";
       end else if (words[0] == "wait_snoop" || words[0] == "wait_state") begin
         agent = parse_agent(words[1]);
         if (agent < 0 || !names.exists(words[2])) why = "bad agent or line";
@@ -2505,7 +2657,30 @@ module cha_tb;
           else region[agent].snp_ready_pct = (words[1] == "stall") ? 0 : 100;
         end else if (words[1] == "hold" || words[1] == "release") begin
           if (agent == HOST_PORT) host.set_hold(kind, words[1] == "hold");
-          else region[agent].set_hold(kind, words[1] == "hold");
+          else begin
+            // A region holding answers may time out, so a grant of its line may come lost
+            region[agent].set_hold(kind, words[1] == "hold");
+            ref_model.set_hung(agent,
+                               region[agent].hold[KIND_SNOOP] ||
+                                          region[agent].hold[KIND_DATA] ||
+                                          region[agent].hold[KIND_ACK]);
+          end
+        end else if (words[1] == "stale") begin
+          if (agent == HOST_PORT) why = "only regions carry an epoch";
+          else if (words[2] == "req") begin
+            if (!names.exists(words[3])) why = $sformatf("line %s not named", words[3]);
+            else begin
+              stray = '0;
+              stray.opcode = OP_READ_OWN;
+              stray.txn_id = 8'd250;
+              stray.addr = addr_of(names[words[3]]);
+              stray.epoch = cha_epoch_t'(words[4].atoi());
+              send_stale_request(agent, stray);
+            end
+          end else if (words[2] == "rsp")
+            region[agent].push_stale_rsp(cha_epoch_t'(words[3].atoi()));
+          else if (words[2] == "dat") region[agent].push_stale_dat(cha_epoch_t'(words[3].atoi()));
+          else why = "stale needs req, rsp or dat";
         end else if (words[1] == "delay") begin
           if (agent == HOST_PORT) begin
             host.delay_min[kind] = words[3].atoi();
@@ -2539,6 +2714,10 @@ module cha_tb;
       if (why != "") fail($sformatf("case %s line %0d: %s", name, line_number, why));
     end
     $fclose(fd);
+    case_running = 0;
+    tick(8);
+    if (commands == 0) fail($sformatf("case file %s holds no command", path));
+    note($sformatf("%0d case commands run", commands));
     flush_and_compare();
   endtask
 

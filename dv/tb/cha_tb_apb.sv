@@ -45,7 +45,11 @@ module cha_tb_apb
   localparam logic [APB_DATA_W-1:0] CMD_QUIESCE = 32'h1;
   localparam logic [APB_DATA_W-1:0] CMD_ENABLE = 32'h2;
 
+  // One transfer at a time when several processes use the port
+  bit busy;
+
   initial begin
+    busy = 0;
     psel_o = 1'b0;
     penable_o = 1'b0;
     pwrite_o = 1'b0;
@@ -64,6 +68,8 @@ module cha_tb_apb
   task automatic transfer(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
                           output logic [APB_DATA_W-1:0] rdata, output bit slverr);
     int unsigned waits;
+    while (busy) @(posedge clk);
+    busy = 1;
     @(posedge clk);
     psel_o <= 1'b1;
     penable_o <= 1'b0;
@@ -84,6 +90,7 @@ module cha_tb_apb
     psel_o <= 1'b0;
     penable_o <= 1'b0;
     pwrite_o <= 1'b0;
+    busy = 0;
   endtask
 
   task automatic write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,

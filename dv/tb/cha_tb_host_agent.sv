@@ -221,6 +221,7 @@ class cha_tb_host_agent;
     item.kind = kind;
     item.due = due_of(kind);
     item.held = hold[kind];
+    item.raw_epoch = 0;
     rsp_q.push_back(item);
   endfunction
 
@@ -239,6 +240,7 @@ class cha_tb_host_agent;
       item.kind = kind;
       item.due = due;
       item.held = hold[kind];
+      item.raw_epoch = 0;
       dat_q.push_back(item);
     end
   endfunction

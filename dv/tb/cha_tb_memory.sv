@@ -31,7 +31,7 @@ module cha_tb_memory
     cha_line_t line;
     line_data_t data;
     line_poison_t poison;
-    logic [AXI_RESP_W-1:0] resp;
+    logic [BEATS-1:0] resp_error;
     longint unsigned due;
     int unsigned beat;
   } read_t;
@@ -41,6 +41,7 @@ module cha_tb_memory
     line_data_t data;
     line_mask_t strb;
     line_poison_t poison;
+    bit resp_error;
     longint unsigned due;
   } write_t;
 
@@ -66,6 +67,8 @@ module cha_tb_memory
   int unsigned rresp_error_pct = 0;
   line_poison_t inject_poison[cha_line_t];
   bit inject_rresp[cha_line_t];
+  logic [BEATS-1:0] inject_rresp_beats[cha_line_t];
+  bit inject_bresp[cha_line_t];
 
   // State
   bit id_busy[NUM_IDS];
@@ -143,6 +146,8 @@ module cha_tb_memory
       write.poison[POISON_W*b+:POISON_W] = w_q[b].poison;
     end
     write.due = cycle + write_latency;
+    write.resp_error = inject_bresp.exists(write.line);
+    inject_bresp.delete(write.line);
     void'(aw_q.pop_front());
     void'(w_q.pop_front());
     void'(w_q.pop_front());
@@ -192,12 +197,20 @@ module cha_tb_memory
         read.line = line_of(ar_i.addr);
         read.data = mem_read_data(read.line);
         read.poison = mem_read_poison(read.line);
-        read.resp = AXI_RESP_OKAY;
-        if (inject_rresp.exists(read.line) || chance(rresp_error_pct)) begin
-          read.resp = RESP_SLVERR;
+        read.resp_error = '0;
+        if (inject_rresp.exists(
+                read.line
+            ) || inject_rresp_beats.exists(
+                read.line
+            ) || chance(
+                rresp_error_pct
+            )) begin
+          read.resp_error = inject_rresp_beats.exists(read.line) ? inject_rresp_beats[read.line] :
+              '1;
           read.data = random_line();
           ref_model.note_injection(read.line, '1, 1);
           inject_rresp.delete(read.line);
+          inject_rresp_beats.delete(read.line);
           if (trace)
             note($sformatf("memory: RRESP error on ARID %0d line 0x%0h", read.id, read.line));
         end else if (inject_poison.exists(read.line) || chance(rpoison_pct)) begin
@@ -257,7 +270,7 @@ module cha_tb_memory
           r_sel = pick;
           r_o.id <= reads[pick].id;
           r_o.data <= reads[pick].data[DATA_W*reads[pick].beat+:DATA_W];
-          r_o.resp <= reads[pick].resp;
+          r_o.resp <= reads[pick].resp_error[reads[pick].beat] ? RESP_SLVERR : AXI_RESP_OKAY;
           r_o.last <= reads[pick].beat == BEATS - 1;
           r_o.poison <= reads[pick].poison[POISON_W*reads[pick].beat+:POISON_W];
         end
@@ -288,7 +301,7 @@ module cha_tb_memory
       end else if (writes.size() != 0 && writes[0].due <= cycle && !chance(b_gap_pct)) begin
         b_valid_o <= 1'b1;
         b_o.id <= AXI_WRITE_ID;
-        b_o.resp <= AXI_RESP_OKAY;
+        b_o.resp <= writes[0].resp_error ? RESP_SLVERR : AXI_RESP_OKAY;
       end else begin
         b_valid_o <= 1'b0;
       end

@@ -115,10 +115,13 @@ module cha_tb_monitor
       // Inbound answers and data
       if (host_rsp_in_valid && host_rsp_in_ready) ref_model.on_rsp_in(HOST_PORT, host_rsp_in);
       if (host_dat_in_valid && host_dat_in_ready) ref_model.on_dat_in(HOST_PORT, host_dat_in);
+      // The home drops what an isolated or failed region sends, and stale epochs
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        if (region_rsp_in_valid[r] && region_rsp_in_ready[r])
+        if (region_rsp_in_valid[r] && region_rsp_in_ready[r] && region_active[r] &&
+            region_rsp_in[r].epoch == region_epoch[r])
           ref_model.on_rsp_in(r, region_rsp_in[r]);
-        if (region_dat_in_valid[r] && region_dat_in_ready[r])
+        if (region_dat_in_valid[r] && region_dat_in_ready[r] && region_active[r] &&
+            region_dat_in[r].epoch == region_epoch[r])
           ref_model.on_dat_in(r, region_dat_in[r]);
       end
 

@@ -44,6 +44,7 @@ package cha_tb_pkg;
     answer_kind_e kind;
     longint unsigned due;
     bit held;
+    bit raw_epoch;
   } rsp_item_t;
 
   typedef struct {
@@ -51,6 +52,7 @@ package cha_tb_pkg;
     answer_kind_e kind;
     longint unsigned due;
     bit held;
+    bit raw_epoch;
   } dat_item_t;
 
   // Run state

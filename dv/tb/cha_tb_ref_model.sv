@@ -68,6 +68,10 @@ class cha_tb_ref_model;
   // evict was decided before the failure
   bit maybe_lost[cha_line_t];
 
+  // Last cycle a region's data for a line reached the home; data that lands after the
+  // earliest cycle the failure can have happened may have been taken or dropped
+  longint unsigned region_data_cycle[NUM_REGIONS][cha_line_t];
+
   // Windows as programmed and as latched at enable
   window_t programmed[NUM_REGIONS][2];
   window_t latched[NUM_REGIONS][2];
@@ -185,8 +189,9 @@ class cha_tb_ref_model;
   endfunction
 
   // The region failed: its lines are lost and nothing it was owed or owes is expected
-  function void region_failed(int unsigned region);
+  function void region_failed(int unsigned region, longint unsigned earliest);
     cha_line_t lines[$];
+    longint unsigned arrivals[cha_line_t];
     foreach (owner[line]) begin
       if (owner[line] != region) continue;
       if (region_holds.exists(line) && region_holds[line][region]) continue;
@@ -194,6 +199,14 @@ class cha_tb_ref_model;
       owner[line] = -1;
     end
     foreach (region_holds[line]) if (region_holds[line][region]) lines.push_back(line);
+
+    // A writeback or write-partial whose data never completed loses its line too
+    for (int t = 0; t < NUM_TRK_IDS; t++) begin
+      if (data_reqs[region][t].valid) lines.push_back(data_reqs[region][t].line);
+    end
+    arrivals = region_data_cycle[region];
+    foreach (arrivals[line]) if (arrivals[line] >= earliest) maybe_lost[line] = 1;
+    region_data_cycle[region].delete();
     foreach (lines[i]) lose_line(lines[i], region);
     forget_region(region);
   endfunction
@@ -711,6 +724,11 @@ class cha_tb_ref_model;
   function void on_dat_in(int unsigned port, cha_dat_t dat);
     int unsigned trk;
     trk = dat.trk_id;
+    if (port != HOST_PORT) begin
+      if (snoops[port][trk].valid) region_data_cycle[port][snoops[port][trk].line] = cycle;
+      else if (data_reqs[port][trk].valid)
+        region_data_cycle[port][data_reqs[port][trk].line] = cycle;
+    end
     if (snoops[port][trk].valid && (!snoops[port][trk].answered || snoops[port][trk].with_data)) begin
       write_shadow(snoops[port][trk].line, dat);
       snoops[port][trk].beats++;

@@ -102,11 +102,15 @@ module cha_tb_region
         req_valid_o <= 1'b1;
         req_o <= forced_request;
         force_request = 0;
+      end else if (region[REGION].forced_q.size() != 0) begin
+        req_valid_o <= 1'b1;
+        req_o <= region[REGION].forced_q.pop_front();
       end else if (region[REGION].req_q.size() != 0 && region[REGION].credits != 0 &&
                    !region[REGION].vanish) begin
         req_next = region[REGION].req_q.pop_front();
         req_next.epoch = epoch_i;
         region[REGION].credits--;
+        if (region[REGION].failed) region[REGION].complete(req_next.txn_id);
         req_valid_o <= 1'b1;
         req_o <= req_next;
       end else begin
@@ -118,7 +122,7 @@ module cha_tb_region
         rsp_in_valid_o <= rsp_index >= 0;
         if (rsp_index >= 0) begin
           rsp_next = region[REGION].rsp_q[rsp_index].msg;
-          rsp_next.epoch = epoch_i;
+          if (!region[REGION].rsp_q[rsp_index].raw_epoch) rsp_next.epoch = epoch_i;
           rsp_in_o <= rsp_next;
         end
       end
@@ -127,7 +131,7 @@ module cha_tb_region
         dat_in_valid_o <= dat_index >= 0;
         if (dat_index >= 0) begin
           dat_next = region[REGION].dat_q[dat_index].msg;
-          dat_next.epoch = epoch_i;
+          if (!region[REGION].dat_q[dat_index].raw_epoch) dat_next.epoch = epoch_i;
           dat_in_o <= dat_next;
         end
       end

@@ -38,6 +38,10 @@ class cha_tb_region_agent;
   bit hang;
   bit vanish;
 
+  // Set while the region is failed: what it still sends is dropped by the home, so its
+  // requests end as soon as they leave
+  bit failed;
+
   // Random traffic
   bit random_on;
   int unsigned issue_pct = 30;
@@ -53,6 +57,7 @@ class cha_tb_region_agent;
   txn_t txns[NUM_TXN_IDS];
   int unsigned free_ids[$];
   cha_req_t req_q[$];
+  cha_req_t forced_q[$];
   rsp_item_t rsp_q[$];
   dat_item_t dat_q[$];
   int unsigned outstanding;
@@ -75,6 +80,7 @@ class cha_tb_region_agent;
   endfunction
 
   function void reset();
+    failed = 0;
     lines.delete();
     free_ids.delete();
     for (int i = 0; i < NUM_TXN_IDS; i++) begin
@@ -82,6 +88,7 @@ class cha_tb_region_agent;
       free_ids.push_back(i);
     end
     req_q.delete();
+    forced_q.delete();
     rsp_q.delete();
     dat_q.delete();
     outstanding = 0;
@@ -197,6 +204,22 @@ class cha_tb_region_agent;
     return 1;
   endfunction
 
+  // A failed region's model forgets its lines and requests but keeps its credits and the
+  // answers it holds, which it may still send and the home drops
+  function void fail_region();
+    int unsigned kept;
+    rsp_item_t   rsp_kept[$];
+    dat_item_t   dat_kept[$];
+    kept = credits;
+    rsp_kept = rsp_q;
+    dat_kept = dat_q;
+    reset();
+    credits = kept;
+    rsp_q   = rsp_kept;
+    dat_q   = dat_kept;
+    failed  = 1;
+  endfunction
+
   function void complete(int unsigned id);
     line_t entry;
     if (!txns[id].raw) begin
@@ -222,6 +245,7 @@ class cha_tb_region_agent;
     item.kind = kind;
     item.due = due_of(kind);
     item.held = hold[kind];
+    item.raw_epoch = 0;
     rsp_q.push_back(item);
   endfunction
 
@@ -240,6 +264,7 @@ class cha_tb_region_agent;
       item.kind = kind;
       item.due = due;
       item.held = hold[kind];
+      item.raw_epoch = 0;
       dat_q.push_back(item);
     end
   endfunction
@@ -333,6 +358,32 @@ class cha_tb_region_agent;
     complete(id);
   endfunction
 
+  // One response and one data beat carrying a given epoch, which the home must drop
+  function void push_stale_rsp(cha_epoch_t epoch);
+    rsp_item_t item;
+    item.msg = '0;
+    item.msg.opcode = RSP_ACK;
+    item.msg.epoch = epoch;
+    item.kind = KIND_ACK;
+    item.due = cycle;
+    item.held = 0;
+    item.raw_epoch = 1;
+    rsp_q.push_back(item);
+  endfunction
+
+  function void push_stale_dat(cha_epoch_t epoch);
+    dat_item_t item;
+    item.msg = '0;
+    item.msg.byte_en = '1;
+    item.msg.data = random_line();
+    item.msg.epoch = epoch;
+    item.kind = KIND_DATA;
+    item.due = cycle;
+    item.held = 0;
+    item.raw_epoch = 1;
+    dat_q.push_back(item);
+  endfunction
+
   function int pick_rsp();
     foreach (rsp_q[i]) if (!rsp_q[i].held && rsp_q[i].due <= cycle) return i;
     return -1;
@@ -352,6 +403,7 @@ class cha_tb_region_agent;
   endfunction
 
   function bit idle();
+    if (failed) return outstanding == 0 && req_q.size() == 0 && forced_q.size() == 0;
     return outstanding == 0 && req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0;
   endfunction
 

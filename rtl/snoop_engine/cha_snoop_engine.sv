@@ -209,10 +209,15 @@ module cha_snoop_engine
     end
   end
 
-  // Timer limit: the timer starts one cycle after the wait and expiry is registered, so count two less
-  logic [TIMEOUT_W-1:0] timer_limit;
+  // Timer limits. A timer starts the cycle after its wait does and the expiry is registered, so a
+  // recall, whose wait starts as it is presented, counts two less than the timeout. A tracker wait
+  // starts the cycle the response unit takes the message, one cycle before it is presented, so it
+  // counts one less.
+  logic [TIMEOUT_W-1:0] recall_limit;
+  logic [TIMEOUT_W-1:0] wait_limit;
 
-  assign timer_limit = (reg_snp_timeout_i > TIMEOUT_W'(2)) ? reg_snp_timeout_i - TIMEOUT_W'(2) : '0;
+  assign recall_limit = (reg_snp_timeout_i > TIMEOUT_W'(2)) ? reg_snp_timeout_i - TIMEOUT_W'(2) : '0;
+  assign wait_limit = (reg_snp_timeout_i > TIMEOUT_W'(1)) ? reg_snp_timeout_i - TIMEOUT_W'(1) : '0;
 
   // Timers, one a tracker, for recalls and for other waits on a region
   logic [NUM_TRACKERS-1:0][NUM_REGIONS-1:0] expire_hit;
@@ -222,20 +227,24 @@ module cha_snoop_engine
     cha_region_t                 region;
     logic                        timer_active_q;
     cha_region_t                 timer_region_q;
+    logic                        timer_recall_q;
     logic        [TIMEOUT_W-1:0] timer_q;
     logic                        timer_fired_q;
     logic                        restart;
     logic                        expire;
 
     assign waiting = recall_out[trk] || trk_snp_wait_valid_i[trk];
-    assign region  = recall_out[trk] ? out_port_q[trk][REGION_W-1:0] : trk_snp_wait_region_i[trk];
-    assign restart = !timer_active_q || (timer_region_q != region);
-    assign expire  = waiting && !restart && !timer_fired_q && (timer_q >= timer_limit);
+    assign region = recall_out[trk] ? out_port_q[trk][REGION_W-1:0] : trk_snp_wait_region_i[trk];
+    assign restart = !timer_active_q || (timer_region_q != region)
+        || (timer_recall_q != recall_out[trk]);
+    assign expire = waiting && !restart && !timer_fired_q
+        && (timer_q >= (timer_recall_q ? recall_limit : wait_limit));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         timer_active_q <= 1'b0;
         timer_region_q <= '0;
+        timer_recall_q <= 1'b0;
         timer_q <= '0;
         timer_fired_q <= 1'b0;
       end else if (!waiting) begin
@@ -245,6 +254,7 @@ module cha_snoop_engine
       end else if (restart) begin
         timer_active_q <= 1'b1;
         timer_region_q <= region;
+        timer_recall_q <= recall_out[trk];
         timer_q <= '0;
         timer_fired_q <= 1'b0;
       end else if (expire) begin

@@ -111,6 +111,53 @@ module cha_tracker
   assign port_is_region = {1'b0, {NUM_REGIONS{1'b1}}};
   assign port_failed = {1'b0, rcm_trk_failed_i};
 
+  // Schedulers pick with the failure of the cycle before and check the current
+  // one at the output, which keeps the region state off the pick path
+  logic [NUM_PORTS-1:0] port_failed_q;
+  logic [NUM_PORTS-1:0] snoop_pick_ok;
+  logic [NUM_PORTS-1:0] response_pick_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_failed_q <= '0;
+    end else begin
+      port_failed_q <= port_failed;
+    end
+  end
+
+  // Count the first cycles of a failure, in which answers already past the
+  // port may still reach the tracker
+  localparam int unsigned FAIL_GRACE = 8;
+  localparam int unsigned FAIL_AGE_W = $clog2(FAIL_GRACE + 1);
+
+  logic [NUM_REGIONS-1:0][FAIL_AGE_W-1:0] fail_age_q;
+  logic [  NUM_PORTS-1:0]                 port_grace_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_age_q <= '0;
+    end else begin
+      for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+        if (!rcm_trk_failed_i[region]) begin
+          fail_age_q[region] <= '0;
+        end else if (fail_age_q[region] != FAIL_AGE_W'(FAIL_GRACE)) begin
+          fail_age_q[region] <= fail_age_q[region] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    port_grace_over = '0;
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      port_grace_over[region] = rcm_trk_failed_i[region] &&
+                                (fail_age_q[region] == FAIL_AGE_W'(FAIL_GRACE));
+    end
+  end
+
+  assign snoop_pick_ok = snp_trk_port_ready_i & ~port_failed_q;
+  assign response_pick_ok = rsp_trk_port_ready_i & ~port_failed_q;
+
   assign snoop_port_ok = snp_trk_port_ready_i & ~port_failed;
   assign response_port_ok = rsp_trk_port_ready_i & ~port_failed;
 
@@ -307,6 +354,7 @@ module cha_tracker
   logic        [GENERAL_IDX_W-1:0] lookup_gnt_idx;
   logic                            lookup_gnt_valid;
   logic                            lookup_load_pend;
+  logic                            lookup_block;
   logic                            lookup_load_new;
   logic        [ NUM_TRACKERS-1:0] lookup_load;
   cha_trk_t                        lookup_pick;
@@ -316,12 +364,15 @@ module cha_tracker
     for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
       lookup_pend_vec[entry] = entry_q[entry].lookup_pend &&
                                !(!entry_q[entry].decided && !entry_q[entry].walk &&
-                                 (entry_q[entry].orphan || port_failed[port_q[entry]]));
+                                 (entry_q[entry].orphan || port_failed_q[port_q[entry]]));
     end
   end
 
+  // Hold back a pick whose region fails in this very cycle
+  assign lookup_block = !entry_q[lookup_pick].decided && !entry_q[lookup_pick].walk &&
+                        port_failed[port_q[lookup_pick]];
   assign lookup_room = !lookup_valid_q || sf_trk_lkp_ready_c3_i;
-  assign lookup_load_pend = lookup_room && lookup_gnt_valid;
+  assign lookup_load_pend = lookup_room && lookup_gnt_valid && !lookup_block;
   assign lookup_load_new = lookup_room && !lookup_gnt_valid && insert_lookup;
   assign lookup_pick = cha_trk_t'(lookup_gnt_idx);
 
@@ -420,7 +471,7 @@ module cha_tracker
       ack_armed[entry] = entry_q[entry].ack_wait && !entry_q[entry].datareq_pend && !entry_q[entry].data_pend &&
                          !entry_q[entry].comp_pend;
       snoop_req[entry] = entry_q[entry].valid && entry_q[entry].snoop_pend &&
-                         snoop_port_ok[entry_q[entry].snoop_port];
+                         snoop_pick_ok[entry_q[entry].snoop_port];
       write_req[entry] = entry_q[entry].valid && entry_q[entry].decided && entry_q[entry].write_pend &&
                          snoops_done[entry] && reads_done[entry] && !entry_q[entry].datareq_pend &&
                          !entry_q[entry].data_wait;
@@ -435,7 +486,7 @@ module cha_tracker
 
     for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
       read_req[entry] = entry_q[entry].valid && entry_q[entry].read_pend;
-      response_req[entry] = response_ready[entry] && response_port_ok[port_q[entry]];
+      response_req[entry] = response_ready[entry] && response_pick_ok[port_q[entry]];
 
       read_payload[entry].trk = cha_trk_t'(entry);
       read_payload[entry].line = line_q[entry];
@@ -585,7 +636,6 @@ module cha_tracker
                         (ing_trk_rsp_q_i.opcode == RSP_SNP_ACK_DATA);
   assign ack_ok = ing_trk_rsp_valid_q_i && (ing_trk_rsp_q_i.opcode == RSP_ACK) &&
                   entry_q[ing_trk_rsp_q_i.trk].valid && ack_armed[ing_trk_rsp_q_i.trk] &&
-                  !entry_q[ing_trk_rsp_q_i.trk].orphan &&
                   (port_q[ing_trk_rsp_q_i.trk] == ing_trk_rsp_q_i.port);
 
   always_comb begin
@@ -669,8 +719,8 @@ module cha_tracker
       .gnt_valid_o(victim_end_valid)
     );
   end else begin : g_victim_end_single
-    assign victim_end_gnt = end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK];
-    assign victim_end_idx = '0;
+    assign victim_end_gnt   = end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK];
+    assign victim_end_idx   = '0;
     assign victim_end_valid = end_ready[FIRST_VICTIM_TRK];
   end
 
@@ -757,6 +807,7 @@ module cha_tracker
       .write_done_i(mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))),
       .ack_i(ack_hit[entry]),
       .requester_failed_i(port_failed[port_q[entry]]),
+      .requester_grace_over_i(port_grace_over[port_q[entry]]),
       .snoop_target_failed_i(port_failed[entry_q[entry].snoop_port]),
       .end_i(end_grant[entry]),
       .entry_o(entry_q[entry])

@@ -55,6 +55,7 @@ module cha_tracker_entry
   input  logic                        write_done_i,
   input  logic                        ack_i,
   input  logic                        requester_failed_i,
+  input  logic                        requester_grace_over_i,
   input  logic                        snoop_target_failed_i,
   input  logic                        end_i,
   output cha_trk_entry_t              entry_o
@@ -267,26 +268,41 @@ module cha_tracker_entry
       entry_d.ack_wait = 1'b0;
     end
 
-    // Failed requester region. Answers to it are dropped. A write whose data
-    // request is still unsent is cancelled and copies only collected snoop data,
-    // while one already waiting for its data writes a poisoned line. A read-own
-    // whose data never left clears the region's ownership with an evict lookup.
+    // Failed requester region. Answers not yet sent to it are dropped: a write
+    // whose data request is unsent is cancelled and copies only collected snoop
+    // data, and a read-own whose data never left clears the region's ownership
+    // with an evict lookup.
     if (GENERAL && entry_q.valid && !entry_q.walk && requester_failed_i) begin
       entry_d.orphan = 1'b1;
     end
     if (entry_d.orphan) begin
-      if (entry_d.data_wait) begin
-        entry_d.poison = 1'b1;
-      end
       if (entry_d.datareq_pend) begin
         entry_d.write_pend = entry_d.dirty;
       end
       if (read_own_i && entry_d.data_pend) begin
         entry_d.evict_pend = 1'b1;
       end
+      if (entry_d.datareq_pend || entry_d.data_pend || entry_d.comp_pend) begin
+        entry_d.ack_wait = 1'b0;
+      end
       entry_d.datareq_pend = 1'b0;
       entry_d.data_pend = 1'b0;
       entry_d.comp_pend = 1'b0;
+    end
+
+    // Data beats and acknowledges that reached the port before the failure are
+    // still on their way for a few cycles, so wait for them first. Missing write
+    // data then poisons the line, and a read-own whose data went out without an
+    // acknowledge writes the line poisoned and clears the ownership.
+    if (entry_d.orphan && requester_grace_over_i) begin
+      if (entry_d.data_wait) begin
+        entry_d.poison = 1'b1;
+      end
+      if (read_own_i && entry_d.ack_wait) begin
+        entry_d.poison = 1'b1;
+        entry_d.write_pend = 1'b1;
+        entry_d.evict_pend = 1'b1;
+      end
       entry_d.data_wait = 1'b0;
       entry_d.ack_wait = 1'b0;
     end

@@ -43,6 +43,9 @@ module cha_tracker_tb;
     bit                           data_lost;
     bit                           cancelled;
     bit                           no_lookup;
+    bit                           ack_lost;
+    bit                           ack_in_flight;
+    int unsigned                  beats_in_flight;
     bit                           evict_owed;
     bit                           evict_started;
     bit                           evict_done;
@@ -249,6 +252,8 @@ module cha_tracker_tb;
   int unsigned count_orphan_read;
   int unsigned count_dropped;
   int unsigned count_slot_poison;
+  int unsigned count_ack_lost;
+  int unsigned count_in_flight;
   int unsigned count_evict;
   int unsigned count_cancel;
 
@@ -295,11 +300,11 @@ module cha_tracker_tb;
   endfunction
 
   function automatic bit write_owed(txn_c txn);
-    return (txn.decision.write_mem && !txn.cancelled) || txn.dirty || txn.lost;
+    return (txn.decision.write_mem && !txn.cancelled) || txn.dirty || txn.lost || txn.ack_lost;
   endfunction
 
   function automatic bit write_poison(txn_c txn);
-    return txn.lost || txn.data_lost;
+    return txn.lost || txn.data_lost || txn.ack_lost;
   endfunction
 
   function automatic bit data_owed(txn_c txn);
@@ -620,7 +625,7 @@ module cha_tracker_tb;
     end else if (chance(6)) begin
       decision.alloc_wait = 1'b1;
       count_alloc_wait++;
-      schedule(wake_events, cycle + $urandom_range(12), txn.trk, 0);
+      if (!txn.orphan) schedule(wake_events, cycle + $urandom_range(12), txn.trk, 0);
     end else if (!txn.walk && chance(4)) begin
       count_replay++;
       allow_replay(txn);
@@ -711,9 +716,19 @@ module cha_tracker_tb;
       txn.cancelled = 1'b1;
       count_cancel++;
     end
-    if (txn.decision.data_request && txn.datareq_sent && txn.beats != BEATS) txn.data_lost = 1'b1;
+    if (txn.decision.data_request && txn.datareq_sent && txn.beats + txn.beats_in_flight != BEATS) begin
+      txn.data_lost = 1'b1;
+    end
     if (txn.opcode == OP_READ_OWN && txn.decision.send_data && !txn.data_sent && !txn.evict_owed) begin
       txn.evict_owed = 1'b1;
+    end
+
+    // A read-own whose data went out and whose acknowledge never comes is a lost line
+    if (txn.opcode == OP_READ_OWN && txn.decision.send_data && txn.data_sent &&
+        txn.decision.wait_ack && !txn.ack_sent && !txn.ack_in_flight) begin
+      txn.ack_lost = 1'b1;
+      txn.evict_owed = 1'b1;
+      count_ack_lost++;
     end
   endfunction
 
@@ -723,6 +738,30 @@ module cha_tracker_tb;
     failed_region = region;
     fail_end = cycle + $urandom_range(300, 50);
     count_failures++;
+
+    // Beats and acks due in the next two cycles are already past the port; later ones are dropped
+    kept = {};
+    foreach (beat_events[index]) begin
+      if (trk_owner[beat_events[index].trk].port != region) begin
+        kept.push_back(beat_events[index]);
+      end else if (beat_events[index].due <= cycle + 2) begin
+        kept.push_back(beat_events[index]);
+        trk_owner[beat_events[index].trk].beats_in_flight++;
+        count_in_flight++;
+      end
+    end
+    beat_events = kept;
+    kept = {};
+    foreach (ack_events[index]) begin
+      if (trk_owner[ack_events[index].trk].port != region) begin
+        kept.push_back(ack_events[index]);
+      end else if (ack_events[index].due <= cycle + 2) begin
+        kept.push_back(ack_events[index]);
+        trk_owner[ack_events[index].trk].ack_in_flight = 1'b1;
+        count_in_flight++;
+      end
+    end
+    ack_events = kept;
     foreach (all_txns[index]) begin
       if (!all_txns[index].complete && !all_txns[index].walk && all_txns[index].port == region) begin
         all_txns[index].orphan = 1'b1;
@@ -767,19 +806,9 @@ module cha_tracker_tb;
     end
     kept = {};
     foreach (wake_events[index]) begin
-      if (trk_owner[wake_events[index].trk].port != region) kept.push_back(wake_events[index]);
+      if (!trk_owner[wake_events[index].trk].orphan) kept.push_back(wake_events[index]);
     end
     wake_events = kept;
-    kept = {};
-    foreach (beat_events[index]) begin
-      if (trk_owner[beat_events[index].trk].port != region) kept.push_back(beat_events[index]);
-    end
-    beat_events = kept;
-    kept = {};
-    foreach (ack_events[index]) begin
-      if (trk_owner[ack_events[index].trk].port != region) kept.push_back(ack_events[index]);
-    end
-    ack_events = kept;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1093,6 +1122,7 @@ module cha_tracker_tb;
     foreach (all_txns[index]) begin
       if (!all_txns[index].complete && all_txns[index].replay_allowed && !all_txns[index].orphan &&
           cycle > all_txns[index].replay_cycle + 64) begin
+        show_txn(all_txns[index]);
         fail($sformatf("tracker %0d did not look up again within 64 cycles", all_txns[index].trk));
         all_txns[index].replay_cycle = NONE - 1000;
       end
@@ -1328,11 +1358,14 @@ module cha_tracker_tb;
              count_failures, count_orphans, count_orphan_read, count_lost);
     $display("dropped requests %0d, cancelled writes %0d, evict lookups %0d, poisoned slots %0d",
              count_dropped, count_cancel, count_evict, count_slot_poison);
+    $display("lost acknowledges %0d, answers in flight at a failure %0d", count_ack_lost,
+             count_in_flight);
     if (trk_rcm_busy != '0) fail("region busy after the drain");
     if (count_conflict == 0 || count_park == 0 || count_alloc_wait == 0 || count_victim == 0 ||
         count_victim_wait == 0 || count_fast_read == 0 || count_error_req == 0 ||
         count_failures == 0 || count_lost == 0 || count_orphan_read == 0 || count_dropped == 0 ||
-        count_cancel == 0 || count_evict == 0 || count_slot_poison == 0) begin
+        count_cancel == 0 || count_evict == 0 || count_slot_poison == 0 || count_ack_lost == 0 ||
+        count_in_flight == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) begin
