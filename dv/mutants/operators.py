@@ -103,7 +103,7 @@ def apply(line, operator):
     if operator == "drop_term":
         # Remove the last "&& term" of the line, up to a closing parenthesis or the end
         positions = [m.start() for m in re.finditer(r" && ", code)]
-        if not positions:
+        if not positions or code.count("(") != code.count(")"):
             return None
         start = positions[-1]
         depth = 0
