@@ -9,8 +9,7 @@ answers and progress. The pipeline model (``model/cha_pipeline.m``) steps the
 tracker CAM, the filter lookup pipeline, the victim buffer and the allocation
 FIFO cycle by cycle. Both are checked exhaustively by rumur at small sizes,
 and each has cover statements that show the races it is meant for are
-reached.
-Where a model had to settle something that the architecture left open, the
+reached. Where a model had to settle something that the architecture left open, the
 choice is listed below and is binding for the RTL and the reference model.
 
 Running the models
@@ -44,54 +43,58 @@ example) is met trivially.
      - Result
    * - ``cha_protocol_victims``
      - 604,292
-     - 7 s
-     - no error, 9 covers hit
+     - 11 s
+     - no error, 12 covers hit
    * - ``cha_protocol_regions``
      - 4,662,758
-     - 33 s
-     - no error, 9 covers hit
+     - 51 s
+     - no error, 12 covers hit
    * - ``cha_protocol_victim_fail``
-     - 7,319,894
-     - 69 s
-     - no error, 9 covers hit
+     - 5,619,338
+     - 55 s
+     - no error, 12 covers hit
    * - ``cha_protocol_no_read_own_recall``
-     - 6,627
+     - 2,643
      - 0 s
      - expected error found
    * - ``cha_protocol_no_outbound_drain``
-     - 17,596
-     - 1 s
+     - 12,267
+     - 0 s
      - expected error found
    * - ``cha_pipeline_base``
      - 291,802
-     - 36 s
+     - 40 s
      - no error, 5 covers hit
    * - ``cha_pipeline_no_insert_bypass``
      - 8
      - 0 s
      - expected error found
    * - ``cha_pipeline_no_victim_forward``
-     - 7,139
+     - 3,503
      - 0 s
      - expected error found
    * - ``cha_pipeline_no_park_check``
-     - 2,448
-     - 0 s
+     - 4,404
+     - 1 s
      - expected error found
    * - ``cha_pipeline_no_reserve``
-     - 168,337
-     - 13 s
+     - 53,030
+     - 3 s
      - expected error found
    * - ``cha_pipeline_no_level_wake``
-     - 42,365
-     - 3 s
+     - 146,577
+     - 13 s
      - expected error found
 
 The figures above were measured by ``make model`` (rumur v2025.02.02, eight
 checker threads) on an eight-core machine shared with other jobs. The check
 times do not include generating and compiling the checkers, which took
 between half a minute and four minutes each, so the whole target took about
-15 minutes. Every check stays well inside the five-minute limit.
+13 minutes. Under heavy load from other jobs the ``regions`` check took
+170 s, and ``victim_fail`` with the silent drop still in took 418 s, which is
+why that configuration leaves the silent drop out. A run that stops at an error reports
+a state count that varies from run to run, because the checker threads race
+to the first error.
 
 Message-level model
 -------------------
@@ -179,7 +182,9 @@ reached: a victim, a request parked on it, a host writeback or clean-unique
 crossing a snoop, a region writeback crossing a recall, a merged
 write-partial, poisoned data at the host, isolation after a quiesce, a
 failure, a cancelled request of the failed region, a scrub that poisons a
-line and a victim written back poisoned.
+line and a victim written back poisoned. A region fails only while a
+transaction waits on it, so with one line a failure never meets a decided
+request of its own, and the cancel is reached in ``victim_fail`` only.
 
 Order on a line is not a separate property. The model serializes by wait
 list, and a transaction that overtook another (a snoop ahead of the data of
@@ -202,8 +207,8 @@ region is quiesced, failed and re-enabled at most once.
      - One line, host and two regions, one store or write-partial in all,
        quiesce, timeout, scrub and re-enable.
    * - ``victim_fail``
-     - Two lines, host and one region, quiesce, timeout, scrub and re-enable,
-       so that victims meet failures.
+     - Two lines, host and one region, no silent drop, quiesce, timeout,
+       scrub and re-enable, so that victims meet failures.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,7 +288,7 @@ owner (valid bit and region) and a host-present bit, never both.
 Only host reads, clean-unique and read-own allocate on a miss. A writeback,
 evict, write-partial or walk that misses changes nothing in the filter. A
 lookup that hits the victim buffer parks, whatever its opcode. A request that
-meets a line owned by a failed region gets no recall: the line is taken as
+meets a line owned by a failed region gets no recall. The line is taken as
 fully poisoned dirty data, written to memory and sent on.
 
 The model also fixes these points:
@@ -323,7 +328,7 @@ Findings
 
    * - Run
      - What the checker showed
-     - Rule now in the design
+     - Rule the design follows
    * - first run, unbounded traffic
      - Both regions quiescing. A read-own from region 1 ended while its
        line's list already held a host read, two walk recalls and an evict

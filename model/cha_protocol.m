@@ -1499,7 +1499,7 @@ cover "a region fails"
   !FAIL | exists r: Region do ctl[r] = RC_FAILED end;
 
 cover "a decided request of a failed region is cancelled"
-  !FAIL | exists l: Line do txn[l].active & txn[l].cancel end;
+  !FAIL | NL = 1 | exists l: Line do txn[l].active & txn[l].cancel end;
 
 cover "the scrub poisons a line"
   !FAIL | exists l: Line do

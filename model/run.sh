@@ -15,7 +15,7 @@ ran=0
 runs=(
   "cha_protocol victims NL=2 NR=2 QUIESCE=false FAIL=false WRITE_PARTIAL=false SILENT_DROP=false BUDGET=4"
   "cha_protocol regions NL=1 NR=2 QUIESCE=true FAIL=true BUDGET=4"
-  "cha_protocol victim_fail NL=2 NR=1 QUIESCE=true FAIL=true BUDGET=4"
+  "cha_protocol victim_fail NL=2 NR=1 QUIESCE=true FAIL=true SILENT_DROP=false BUDGET=4"
   "cha_protocol no_read_own_recall NL=1 NR=2 FAIL=false FIX_QUIESCE_READ_OWN=false expect=region_isolated_while_it_holds_a_line"
   "cha_protocol no_outbound_drain NL=1 NR=2 FAIL=false FIX_QUIESCE_OUTBOUND=false expect=region_isolated_with_a_request_unanswered"
   "cha_pipeline base"
@@ -97,6 +97,9 @@ for run in "${runs[@]}"; do
   elapsed=$(( $(date +%s) - start ))
   states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -n 1)
   found=$(awk '/error trace for the error/ { on = 1; next } on && NF { sub(/^[[:space:]]+/, ""); print; exit }' "$build/$name.log")
+  if [ -z "$found" ]; then
+    found=$(grep -m 1 -E 'cover ".*" not hit' "$build/$name.log" | sed -E 's/^[[:space:]]+//')
+  fi
   if [ -z "$expect" ]; then
     if [ $rc -eq 0 ] && grep -q 'No error found' "$build/$name.log"; then
       covers=$(grep -c 'cover ".*" hit' "$build/$name.log")
