@@ -23,6 +23,7 @@ module cha_snoop_engine
   output logic              [NUM_TRACKERS-1:0] snp_trk_lost_o,
   input  logic              [NUM_TRACKERS-1:0] trk_snp_wait_valid_i,
   input  cha_region_t       [NUM_TRACKERS-1:0] trk_snp_wait_region_i,
+  input  logic              [ NUM_REGIONS-1:0] rsp_snp_stall_i,
   input  cha_region_state_e [ NUM_REGIONS-1:0] rcm_snp_state_i,
   input  logic              [   TIMEOUT_W-1:0] reg_snp_timeout_i,
   output logic              [ NUM_REGIONS-1:0] snp_rcm_expire_o,
@@ -271,8 +272,28 @@ module cha_snoop_engine
 
   // Expiry and idle per region
   for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
-    logic expire_any;
-    logic recall_any;
+    logic                 expire_any;
+    logic                 recall_any;
+    logic [TIMEOUT_W-1:0] stall_timer_q;
+    logic                 stall_fired_q;
+    logic                 stall_expire;
+
+    // Time a response or data beat that the region does not accept, from its first stalled cycle
+    assign stall_expire = rsp_snp_stall_i[region] && !stall_fired_q && (stall_timer_q >= wait_limit);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stall_timer_q <= '0;
+        stall_fired_q <= 1'b0;
+      end else if (!rsp_snp_stall_i[region]) begin
+        stall_timer_q <= '0;
+        stall_fired_q <= 1'b0;
+      end else if (stall_expire) begin
+        stall_fired_q <= 1'b1;
+      end else if (!stall_fired_q) begin
+        stall_timer_q <= stall_timer_q + 1'b1;
+      end
+    end
 
     always_comb begin
       expire_any = 1'b0;
@@ -287,7 +308,7 @@ module cha_snoop_engine
       if (!rst_n) begin
         snp_rcm_expire_o[region] <= 1'b0;
       end else begin
-        snp_rcm_expire_o[region] <= expire_any && !port_failed[region];
+        snp_rcm_expire_o[region] <= (expire_any || stall_expire) && !port_failed[region];
       end
     end
 

@@ -218,8 +218,13 @@ module cha_top
   cha_port_t [NUM_TRACKERS-1:0]         snp_ing_dat_port;
   logic [NUM_REGIONS-1:0]               snp_rcm_expire;
   logic [NUM_REGIONS-1:0]               snp_rcm_idle;
+  logic [NUM_REGIONS-1:0]               rsp_snp_stall;
   logic              snp_err_valid;
   cha_err_rec_t      snp_err;
+
+  // Region outputs held by the region, timed by the snoop engine
+  assign rsp_snp_stall = (port_rsp_out_valid[NUM_REGIONS-1:0] & ~port_rsp_out_ready[NUM_REGIONS-1:0])
+                       | (port_dat_out_valid[NUM_REGIONS-1:0] & ~port_dat_out_ready[NUM_REGIONS-1:0]);
 
   // Data buffer
   logic              dbuf_in_beat_valid_q;
@@ -387,6 +392,7 @@ module cha_top
     .trk_snp_wait_valid_i  (trk_snp_wait_valid),
     .trk_snp_wait_region_i (trk_snp_wait_region),
     .rcm_snp_state_i       (rcm_state),
+    .rsp_snp_stall_i       (rsp_snp_stall),
     .reg_snp_timeout_i     (reg_timeout),
     .snp_rcm_expire_o      (snp_rcm_expire),
     .snp_rcm_idle_o        (snp_rcm_idle),
