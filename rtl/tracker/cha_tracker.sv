@@ -111,17 +111,23 @@ module cha_tracker
   assign port_is_region = {1'b0, {NUM_REGIONS{1'b1}}};
   assign port_failed = {1'b0, rcm_trk_failed_i};
 
-  // Schedulers pick with the failure of the cycle before and check the current
-  // one at the output, which keeps the region state off the pick path
+  // Schedulers pick with the port status of the cycle before and check the
+  // current one at the output, which keeps the neighbours off the pick path
   logic [NUM_PORTS-1:0] port_failed_q;
+  logic [NUM_PORTS-1:0] snoop_ready_q;
+  logic [NUM_PORTS-1:0] response_ready_q;
   logic [NUM_PORTS-1:0] snoop_pick_ok;
   logic [NUM_PORTS-1:0] response_pick_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_failed_q <= '0;
+      snoop_ready_q <= '0;
+      response_ready_q <= '0;
     end else begin
       port_failed_q <= port_failed;
+      snoop_ready_q <= snp_trk_port_ready_i;
+      response_ready_q <= rsp_trk_port_ready_i;
     end
   end
 
@@ -155,8 +161,8 @@ module cha_tracker
     end
   end
 
-  assign snoop_pick_ok = snp_trk_port_ready_i & ~port_failed_q;
-  assign response_pick_ok = rsp_trk_port_ready_i & ~port_failed_q;
+  assign snoop_pick_ok = snoop_ready_q & ~port_failed_q;
+  assign response_pick_ok = response_ready_q & ~port_failed_q;
 
   assign snoop_port_ok = snp_trk_port_ready_i & ~port_failed;
   assign response_port_ok = rsp_trk_port_ready_i & ~port_failed;
@@ -473,6 +479,7 @@ module cha_tracker
       snoop_req[entry] = entry_q[entry].valid && entry_q[entry].snoop_pend &&
                          snoop_pick_ok[entry_q[entry].snoop_port];
       write_req[entry] = entry_q[entry].valid && entry_q[entry].decided && entry_q[entry].write_pend &&
+                         !entry_q[entry].write_out &&
                          snoops_done[entry] && reads_done[entry] && !entry_q[entry].datareq_pend &&
                          !entry_q[entry].data_wait;
 

@@ -222,6 +222,7 @@ module cha_tracker_entry
       entry_d.snoop_out = 1'b0;
       entry_d.poison = 1'b1;
       entry_d.write_pend = 1'b1;
+      entry_d.dirty = 1'b1;
     end
 
     // Memory read queued and returned
@@ -304,7 +305,7 @@ module cha_tracker_entry
         entry_d.evict_pend = 1'b1;
       end
       entry_d.data_wait = 1'b0;
-      entry_d.ack_wait = 1'b0;
+      entry_d.ack_wait  = 1'b0;
     end
 
     // Drop an undecided request of a failed region once it heads its line. The
@@ -333,6 +334,7 @@ module cha_tracker_entry
       entry_d.snoop_pend = 1'b0;
       entry_d.poison = 1'b1;
       entry_d.write_pend = 1'b1;
+      entry_d.dirty = 1'b1;
     end
 
     // Free the entry after its end cycle

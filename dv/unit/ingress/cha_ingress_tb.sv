@@ -563,6 +563,33 @@ module cha_ingress_tb;
     dbuf_random = 1'b0;
   endtask
 
+  // Responses and data beats with a stale epoch are dropped, counted and logged
+  task automatic test_stale_messages();
+    int stale_before;
+    cha_rsp_t response;
+    cha_dat_t beat;
+    $display("ingress: stale responses and data");
+    if (rcm_state[0] != REGION_ACTIVE) enable_region(0);
+    stale_before = stale_pulses[0];
+    for (int serial = 0; serial < 3; serial++) begin
+      response = '0;
+      response.opcode = RSP_SNP_ACK;
+      response.trk_id = TXN_ID_W'(serial);
+      response.epoch = rcm_epoch[0] + 1'b1;
+      expect_error(ERR_STALE_EPOCH);
+      send_rsp(0, response);
+      beat = '0;
+      beat.trk_id = TXN_ID_W'(serial);
+      beat.epoch = rcm_epoch[0] - 1'b1;
+      expect_error(ERR_STALE_EPOCH);
+      send_dat(0, beat);
+      step(8);
+    end
+    wait_drained();
+    check(stale_pulses[0] == stale_before + 6, $sformatf(
+          "six stale messages counted (%0d)", stale_pulses[0] - stale_before));
+  endtask
+
   // Five sources at once with a random tracker
   task automatic test_mixed();
     $display("ingress: all sources with a random tracker");
@@ -637,6 +664,7 @@ module cha_ingress_tb;
     test_region_drops();
     test_responses();
     test_data();
+    test_stale_messages();
     test_mixed();
 
     if (errors == 0) begin

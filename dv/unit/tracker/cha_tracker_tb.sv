@@ -18,7 +18,7 @@ module cha_tracker_tb;
     logic          [TXN_ID_W-1:0] txn_id;
     int unsigned                  line_index;
     cha_region_t                  walk_region;
-    int unsigned                  trk             = NONE;
+    int unsigned                  trk              = NONE;
     bit                           looked_up;
     bit                           replay_allowed;
     bit                           in_lookup;
@@ -428,7 +428,7 @@ module cha_tracker_tb;
     // Region failure window
     if (failed_region != NONE && cycle >= fail_end) begin
       failed_region = NONE;
-    end else if (failed_region == NONE && traffic_on && chance(1) && chance(10)) begin
+    end else if (failed_region == NONE && traffic_on && chance(1) && chance(20)) begin
       start_failure(cha_region_t'($urandom_range(NUM_REGIONS - 1)));
     end
     rcm_trk_failed = '0;
@@ -726,9 +726,13 @@ module cha_tracker_tb;
     // A read-own whose data went out and whose acknowledge never comes is a lost line
     if (txn.opcode == OP_READ_OWN && txn.decision.send_data && txn.data_sent &&
         txn.decision.wait_ack && !txn.ack_sent && !txn.ack_in_flight) begin
-      txn.ack_lost = 1'b1;
+      txn.ack_lost   = 1'b1;
       txn.evict_owed = 1'b1;
       count_ack_lost++;
+      if (txn.write_sent) begin
+        txn.write_sent = 1'b0;
+        txn.write_done = 1'b0;
+      end
     end
   endfunction
 
@@ -739,12 +743,12 @@ module cha_tracker_tb;
     fail_end = cycle + $urandom_range(300, 50);
     count_failures++;
 
-    // Beats and acks due in the next two cycles are already past the port; later ones are dropped
+    // Beats and acks due in the next five cycles are already past the port; later ones are dropped
     kept = {};
     foreach (beat_events[index]) begin
       if (trk_owner[beat_events[index].trk].port != region) begin
         kept.push_back(beat_events[index]);
-      end else if (beat_events[index].due <= cycle + 2) begin
+      end else if (beat_events[index].due <= cycle + 5) begin
         kept.push_back(beat_events[index]);
         trk_owner[beat_events[index].trk].beats_in_flight++;
         count_in_flight++;
@@ -755,7 +759,7 @@ module cha_tracker_tb;
     foreach (ack_events[index]) begin
       if (trk_owner[ack_events[index].trk].port != region) begin
         kept.push_back(ack_events[index]);
-      end else if (ack_events[index].due <= cycle + 2) begin
+      end else if (ack_events[index].due <= cycle + 5) begin
         kept.push_back(ack_events[index]);
         trk_owner[ack_events[index].trk].ack_in_flight = 1'b1;
         count_in_flight++;
@@ -766,7 +770,7 @@ module cha_tracker_tb;
       if (!all_txns[index].complete && !all_txns[index].walk && all_txns[index].port == region) begin
         all_txns[index].orphan = 1'b1;
         count_orphans++;
-        if (!all_txns[index].decided && !all_txns[index].in_lookup &&
+        if (!all_txns[index].decided && !all_txns[index].in_lookup && all_txns[index] != alloc_pending &&
             !(trk_sf_lkp_valid_c3 && all_txns[index].trk == 32'(trk_sf_lkp_c3.trk))) begin
           all_txns[index].no_lookup = 1'b1;
         end
@@ -836,6 +840,7 @@ module cha_tracker_tb;
             if (trk_owner[entry].orphan && !trk_owner[entry].decided) begin
               drop_orphan(trk_owner[entry]);
             end else begin
+              show_txn(trk_owner[entry]);
               fail($sformatf("tracker %0d reused while its transaction is open", entry));
             end
           end
@@ -1055,6 +1060,7 @@ module cha_tracker_tb;
       end else begin
         txn = trk_owner[trk];
         if (txn == null || !txn.decided || !write_owed(txn) || txn.write_sent) begin
+          if (txn != null) show_txn(txn);
           fail($sformatf("unexpected write from tracker %0d", trk));
         end else begin
           if (!snoops_finished(
@@ -1228,14 +1234,14 @@ module cha_tracker_tb;
         if (trk_rsp_cmd.grant != txn.decision.grant) fail("data grant");
         if (trk_rsp_cmd.poison != txn.lost) fail("data poison");
         txn.data_sent = 1'b1;
-        if (txn.decision.wait_ack) schedule(ack_events, cycle + $urandom_range(30, 2), trk, 0);
+        if (txn.decision.wait_ack) schedule(ack_events, cycle + $urandom_range(100, 2), trk, 0);
       end
       default: begin
         if (!txn.decision.send_comp || txn.comp_sent) fail("unexpected completion");
         if (!reads_finished(txn)) fail("completion before the memory read returned");
         if (trk_rsp_cmd.grant != txn.decision.grant) fail("completion grant");
         txn.comp_sent = 1'b1;
-        if (txn.decision.wait_ack) schedule(ack_events, cycle + $urandom_range(30, 2), trk, 0);
+        if (txn.decision.wait_ack) schedule(ack_events, cycle + $urandom_range(100, 2), trk, 0);
       end
     endcase
     update_complete(txn);
