@@ -1,13 +1,12 @@
 # Reachability of the proof scenarios
 #
-# Cover points in the safety environment: a region owns a line, a recall is answered with
-# data, the host is granted a line a region owned before, and region 0 is quiesced while
-# it owns a line. Each must be reached within the depth below, so the safety depth covers
-# a handover of an owned line.
+# Cover points in the safety environment: a region owns a line (cycle 29), region 0 is
+# quiesced while it owns a line (33), a recall is answered with data (42), and the host is
+# granted a line a region owned before (54). Each must be reached within the depth below.
 
 [options]
 mode cover
-depth 54
+depth 56
 multiclock off
 
 [engines]

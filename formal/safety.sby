@@ -3,16 +3,17 @@
 # Bounded model check of cha_formal_top from reset, to the depth below in cycles. Cycles 0
 # to 29 are a fixed opening: reset, the filter clear, software opens window 0 of both regions
 # and enables them, the host reads line 1 unique and writes it, and region 0 reads line 0
-# for ownership and writes it. After it each requester may send one request of its choice
-# (line, opcode legal for its state, stores and data beat order free), so the depth leaves
-# 22 free cycles. Neighbours are prompt: every message is taken at once and memory answers
-# at once. Checked every cycle: at most one owner per line, no grant or write-partial data
-# request while another requester holds the line, and every answer fits exactly one open
-# request of the requester that receives it.
+# for ownership and writes it. In cycles 30 to 35 each requester may then send one request
+# of its choice (line, and an opcode legal for its state), and stores and data beat order
+# stay free to the end. Neighbours are prompt: every message is taken at once and memory
+# answers at once. The earliest handover of an owned line to the host falls in cycle 54
+# (reach.sby), inside the depth. Checked every cycle: at most one owner per line, no grant
+# or write-partial data request while another requester holds the line, and every answer
+# fits exactly one open request of the requester that receives it.
 
 [options]
 mode bmc
-depth 52
+depth 56
 multiclock off
 
 [engines]
