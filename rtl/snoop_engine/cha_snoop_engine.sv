@@ -213,26 +213,34 @@ module cha_snoop_engine
   // Timer limits. A timer starts the cycle after its wait does and the expiry is registered, so a
   // recall, whose wait starts as it is presented, counts two less than the timeout. A tracker wait
   // starts the cycle the response unit takes the message, one cycle before it is presented, so it
-  // counts one less.
-  logic [TIMEOUT_W-1:0] recall_limit;
-  logic [TIMEOUT_W-1:0] wait_limit;
+  // counts one less. Both also wait ANSWER_MARGIN more cycles, because an answer or beat taken at
+  // the port just before the timeout needs up to five cycles to end the wait here; the expiry
+  // then comes 6 cycles after the timeout, inside the 8 the interface allows. A held outbound
+  // message ends its stall at the port itself and needs no margin.
+  localparam int unsigned ANSWER_MARGIN = 6;
+  localparam int unsigned TIMER_W = TIMEOUT_W + 1;
 
-  assign recall_limit = (reg_snp_timeout_i > TIMEOUT_W'(2)) ? reg_snp_timeout_i - TIMEOUT_W'(2) : '0;
-  assign wait_limit = (reg_snp_timeout_i > TIMEOUT_W'(1)) ? reg_snp_timeout_i - TIMEOUT_W'(1) : '0;
+  logic [TIMER_W-1:0] recall_limit;
+  logic [TIMER_W-1:0] wait_limit;
+  logic [TIMER_W-1:0] stall_limit;
+
+  assign recall_limit = TIMER_W'(reg_snp_timeout_i) + TIMER_W'(ANSWER_MARGIN - 2);
+  assign wait_limit = TIMER_W'(reg_snp_timeout_i) + TIMER_W'(ANSWER_MARGIN - 1);
+  assign stall_limit = (reg_snp_timeout_i > TIMEOUT_W'(1)) ? TIMER_W'(reg_snp_timeout_i - 1'b1) : '0;
 
   // Timers, one a tracker, for recalls and for other waits on a region
   logic [NUM_TRACKERS-1:0][NUM_REGIONS-1:0] expire_hit;
 
   for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_timer
-    logic                        waiting;
-    cha_region_t                 region;
-    logic                        timer_active_q;
-    cha_region_t                 timer_region_q;
-    logic                        timer_recall_q;
-    logic        [TIMEOUT_W-1:0] timer_q;
-    logic                        timer_fired_q;
-    logic                        restart;
-    logic                        expire;
+    logic                      waiting;
+    cha_region_t               region;
+    logic                      timer_active_q;
+    cha_region_t               timer_region_q;
+    logic                      timer_recall_q;
+    logic        [TIMER_W-1:0] timer_q;
+    logic                      timer_fired_q;
+    logic                      restart;
+    logic                      expire;
 
     assign waiting = recall_out[trk] || trk_snp_wait_valid_i[trk];
     assign region = recall_out[trk] ? out_port_q[trk][REGION_W-1:0] : trk_snp_wait_region_i[trk];
@@ -272,14 +280,14 @@ module cha_snoop_engine
 
   // Expiry and idle per region
   for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
-    logic                 expire_any;
-    logic                 recall_any;
-    logic [TIMEOUT_W-1:0] stall_timer_q;
-    logic                 stall_fired_q;
-    logic                 stall_expire;
+    logic               expire_any;
+    logic               recall_any;
+    logic [TIMER_W-1:0] stall_timer_q;
+    logic               stall_fired_q;
+    logic               stall_expire;
 
     // Time a response or data beat that the region does not accept, from its first stalled cycle
-    assign stall_expire = rsp_snp_stall_i[region] && !stall_fired_q && (stall_timer_q >= wait_limit);
+    assign stall_expire = rsp_snp_stall_i[region] && !stall_fired_q && (stall_timer_q >= stall_limit);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
