@@ -4,6 +4,7 @@ set -u
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
+survivors=${MUTANT_SURVIVORS:-$repo/dv/mutants/survivors.tsv}
 work=${1:-$repo/build/mutants}
 shift || true
 limit=${MUTANT_TIME_LIMIT:-1200}
@@ -19,12 +20,16 @@ fi
 # mutant, the testbench watchdog included; a build error or a wall-clock time-out does not.
 run_test() {
   local test=$1 seed=$2 rtl=$3 dir=$4
-  timeout "$limit" make -s -C "$repo" sim TEST="$test" SEED="$seed" RTL_DIR="$rtl" \
+  local target=(sim TEST="$test")
+  case "$test" in
+    unit:*) test=${test#unit:}; target=(unit UNIT="$test") ;;
+  esac
+  timeout "$limit" make -s -C "$repo" "${target[@]}" SEED="$seed" RTL_DIR="$rtl" \
     BUILD="$dir/build" > "$dir/sim.log" 2>&1
   local code=$?
   if [ "$code" -eq 124 ]; then
     echo "time-out"
-  elif ! grep -q "^TEST $test starting" "$dir/sim.log"; then
+  elif ! grep -qE "^TEST $test (starting|PASSED|FAILED)" "$dir/sim.log"; then
     echo "build-error"
   elif [ "$code" -eq 0 ] && grep -q "^TEST $test PASSED" "$dir/sim.log"; then
     echo "passed"
@@ -41,6 +46,15 @@ run_mutant() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$repo/rtl" "$copy/rtl"
+  # Follow a line that edits above it have moved, if its text is still there exactly once
+  if [ -f "$copy/$file" ] && [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    local found
+    found=$(OLD_TEXT=$old python3 -c 'import os, sys
+lines = open(sys.argv[1]).read().split("\n")
+hits = [n + 1 for n, text in enumerate(lines) if text == os.environ["OLD_TEXT"]]
+print(hits[0] if len(hits) == 1 else "")' "$copy/$file")
+    [ -n "$found" ] && line=$found
+  fi
   if [ ! -f "$copy/$file" ] || [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     verdict="line-gone"
   else
@@ -72,53 +86,75 @@ EOF
 export -f run_test run_mutant
 export repo work limit
 
-# Select the rows to run
-selected=$work/selected.tsv
-awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | while IFS=$'\t' read -r id rest; do
-  if [ "$#" -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id"; then
-    printf '%s\t%s\n' "$id" "$rest"
-  fi
-done > "$selected"
+# Main body, read whole before it runs
+main() {
+  # Select the rows to run
+  selected=$work/selected.tsv
+  awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | while IFS=$'\t' read -r id rest; do
+    if [ "$#" -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id"; then
+      printf '%s\t%s\n' "$id" "$rest"
+    fi
+  done > "$selected"
 
-# Check that every test they name passes without a fault
-baseline_failed=""
-for pair in $(awk -F'\t' '{ print $8 ":" $9 }' "$selected" | sort -u); do
-  test=${pair%%:*}
-  seed=${pair##*:}
-  dir=$work/baseline_${test}_$seed
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  verdict=$(run_test "$test" "$seed" "$repo/rtl" "$dir")
-  echo "mutants: baseline $test seed $seed $verdict"
-  [ "$verdict" = "passed" ] || baseline_failed="$baseline_failed $test:$seed"
-done
+  # Check that every test they name passes without a fault
+  baseline_failed=""
+  for pair in $(awk -F'\t' '{ print $8 ":" $9 }' "$selected" | sort -u); do
+    test=${pair%%:*}
+    seed=${pair##*:}
+    dir=$work/baseline_${test}_$seed
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    verdict=$(run_test "$test" "$seed" "$repo/rtl" "$dir")
+    echo "mutants: baseline $test seed $seed $verdict"
+    [ "$verdict" = "passed" ] || baseline_failed="$baseline_failed $test:$seed"
+  done
 
-# Run the rows, several at once
-total_start=$(date +%s)
-rm -f "$work"/M*.result
-while IFS=$'\t' read -r id file line old new operator class test seed; do
-  case " $baseline_failed " in
-    *" $test:$seed "*)
-      mkdir -p "$work/$id"
-      echo "$id baseline-fails $test $seed 0 $class $operator $file:$line" | tee "$work/$id.result"
-      continue
-      ;;
-  esac
-  printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$operator" "$class" "$test" "$seed"
-done < "$selected" | xargs -0 -n 9 -P "$jobs" bash -c 'run_mutant "$@"' run_mutant
+  # Run the rows, several at once
+  total_start=$(date +%s)
+  rm -f "$work"/M*.result
+  while IFS=$'\t' read -r id file line old new operator class test seed; do
+    case " $baseline_failed " in
+      *" $test:$seed "*)
+        mkdir -p "$work/$id"
+        echo "$id baseline-fails $test $seed 0 $class $operator $file:$line" | tee "$work/$id.result"
+        continue
+        ;;
+    esac
+    printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$operator" "$class" "$test" "$seed"
+  done < "$selected" | xargs -0 -n 9 -P "$jobs" bash -c 'run_mutant "$@"' run_mutant
 
-# Summary
-results=$(cat "$work"/M*.result 2> /dev/null)
-count() {
-  grep -c " $1 " <<< "$results" || true
+  # Summary
+  results=$(cat "$work"/M*.result 2> /dev/null)
+  count() {
+    grep -c " $1 " <<< "$results" || true
+  }
+  killed=$(count killed)
+  survived=$(count survived)
+  broken=$(count build-error)
+  timed_out=$(count time-out)
+  gone=$(count line-gone)
+  baseline=$(count baseline-fails)
+  echo "mutants: $killed killed, $survived survived, $broken build errors, $timed_out time-outs," \
+    "$gone lines gone, $baseline with a failing baseline test, $(($(date +%s) - total_start)) s"
+
+  # Survivors recorded in the known-issues list do not fail the run; any other row that is not killed does
+  known=0
+  for id in $(awk '$2 == "survived" { print $1 }' <<< "$results"); do
+    if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$survivors"; then
+      known=$((known + 1))
+      echo "mutants: $id survives, recorded in $(basename "$survivors") and the known-issues list"
+    fi
+  done
+  for id in $(awk '$2 == "killed" { print $1 }' <<< "$results"); do
+    if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$survivors"; then
+      echo "mutants: $id is killed now; take it out of $(basename "$survivors")"
+    fi
+  done
+  failed=$((survived - known + broken + timed_out + gone + baseline))
+  echo "known issues: $known recorded survivors"
+  echo "$killed passed, $failed failed"
+  [ "$failed" -eq 0 ]
 }
-killed=$(count killed)
-survived=$(count survived)
-broken=$(count build-error)
-timed_out=$(count time-out)
-gone=$(count line-gone)
-baseline=$(count baseline-fails)
-echo "mutants: $killed killed, $survived survived, $broken build errors, $timed_out time-outs," \
-  "$gone lines gone, $baseline with a failing baseline test, $(($(date +%s) - total_start)) s"
-echo "$killed passed, $((survived + broken + timed_out + gone + baseline)) failed"
-[ $((survived + broken + timed_out + gone + baseline)) -eq 0 ]
+
+main "$@"
+exit
