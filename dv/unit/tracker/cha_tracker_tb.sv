@@ -625,7 +625,7 @@ module cha_tracker_tb;
     end else if (chance(6)) begin
       decision.alloc_wait = 1'b1;
       count_alloc_wait++;
-      if (!txn.orphan) schedule(wake_events, cycle + $urandom_range(12), txn.trk, 0);
+      if (!txn.orphan) schedule(wake_events, cycle + $urandom_range(40), txn.trk, 0);
     end else if (!txn.walk && chance(4)) begin
       count_replay++;
       allow_replay(txn);
@@ -1352,6 +1352,8 @@ module cha_tracker_tb;
     end
     if (!trk_ing_req_ready_c2 && !trk_walk_spawn_ready) fail("tracker not free after the drain");
     if (!dut.alloc_ok_q) fail("no free entry after the drain");
+    if (dut.valid_vec != '0)
+      fail($sformatf("entries %h still held after the drain", dut.valid_vec));
 
     $display("requests %0d, conflicts %0d, error requests %0d, walks %0d", allocations,
              count_conflict, count_error_req, walks_spawned);
