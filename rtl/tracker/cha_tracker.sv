@@ -837,11 +837,15 @@ module cha_tracker
 
   assign trk_dbuf_clear_o = clear_q;
 
-  // Poison the slot of a line lost with a failed region in its decision cycle, ahead of any data
+  // Poison the slot of a line lost with a failed region, ahead of any requester data: in the
+  // decision cycle, when a recall is lost, or when the recall target fails before it was queued
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      trk_dbuf_poison_o[entry] = decision_hit[entry] && decision.poison && !decision.park &&
-                                 !decision.alloc_wait;
+      trk_dbuf_poison_o[entry] = (decision_hit[entry] && decision.poison && !decision.park &&
+                                  !decision.alloc_wait) ||
+                                 snp_trk_lost_i[entry] ||
+                                 (entry_q[entry].valid && entry_q[entry].snoop_pend &&
+                                  port_failed[entry_q[entry].snoop_port]);
     end
   end
   assign trk_ing_dat_expect_o = data_wait_vec;

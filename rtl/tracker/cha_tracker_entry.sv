@@ -218,9 +218,9 @@ module cha_tracker_entry
         entry_d.dirty = 1'b1;
       end
     end
+    // The tracker poisons the slot itself, so requester bytes that land later follow the poison rule
     if (snoop_lost_i) begin
       entry_d.snoop_out = 1'b0;
-      entry_d.poison = 1'b1;
       entry_d.write_pend = 1'b1;
       entry_d.dirty = 1'b1;
     end
@@ -332,7 +332,6 @@ module cha_tracker_entry
     // Failed snoop target before the snoop was queued
     if (entry_q.valid && entry_q.snoop_pend && snoop_target_failed_i) begin
       entry_d.snoop_pend = 1'b0;
-      entry_d.poison = 1'b1;
       entry_d.write_pend = 1'b1;
       entry_d.dirty = 1'b1;
     end

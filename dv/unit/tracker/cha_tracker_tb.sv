@@ -40,6 +40,7 @@ module cha_tracker_tb;
     bit                           ack_sent;
     bit                           orphan;
     bit                           lost;
+    bit                           slot_poisoned;
     bit                           data_lost;
     bit                           cancelled;
     bit                           no_lookup;
@@ -66,6 +67,7 @@ module cha_tracker_tb;
     bit          write_sent;
     bit          write_done;
     bit          lost;
+    bit          slot_poisoned;
     bit          fail_seen;
   endclass
 
@@ -304,7 +306,7 @@ module cha_tracker_tb;
   endfunction
 
   function automatic bit write_poison(txn_c txn);
-    return txn.lost || txn.data_lost || txn.ack_lost;
+    return txn.data_lost || txn.ack_lost;
   endfunction
 
   function automatic bit data_owed(txn_c txn);
@@ -963,11 +965,25 @@ module cha_tracker_tb;
       end
     end
 
-    // Slot poison with the decision of a lost line
+    // Slot poison with the decision of a lost line, with a lost recall, or when the recall
+    // target failed before the recall was sent
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      if (trk_dbuf_poison[entry] != (sf_trk_dec_valid_c6 && sf_trk_dec_c6.poison &&
-                                     !sf_trk_dec_c6.park && !sf_trk_dec_c6.alloc_wait &&
-                                     sf_trk_dec_c6.trk == cha_trk_t'(entry))) begin
+      bit expect_pulse;
+      bit allow_pulse;
+      expect_pulse = (sf_trk_dec_valid_c6 && sf_trk_dec_c6.poison && !sf_trk_dec_c6.park &&
+                      !sf_trk_dec_c6.alloc_wait && sf_trk_dec_c6.trk == cha_trk_t'(entry)) ||
+                     snp_trk_lost[entry];
+      allow_pulse = expect_pulse;
+      if (entry >= FIRST_VICTIM_TRK) begin
+        victim = victims[entry-FIRST_VICTIM_TRK];
+        if (victim != null && victim.fail_seen && !victim.snoop_sent) allow_pulse = 1'b1;
+        if (trk_dbuf_poison[entry] && victim != null) victim.slot_poisoned = 1'b1;
+      end else begin
+        txn = trk_owner[entry];
+        if (txn != null && txn.lost && !txn.snoop_sent) allow_pulse = 1'b1;
+        if (trk_dbuf_poison[entry] && txn != null) txn.slot_poisoned = 1'b1;
+      end
+      if ((trk_dbuf_poison[entry] && !allow_pulse) || (expect_pulse && !trk_dbuf_poison[entry])) begin
         fail($sformatf("slot poison pulse of tracker %0d", entry));
       end
       if (trk_dbuf_poison[entry]) count_slot_poison++;
@@ -1043,7 +1059,7 @@ module cha_tracker_tb;
       trk = trk_mem_wr.slot;
       if (trk >= FIRST_VICTIM_TRK) begin
         victim = victims[trk-FIRST_VICTIM_TRK];
-        if (victim != null && !victim.snoop_sent && victim.fail_seen && trk_mem_wr.poison) begin
+        if (victim != null && !victim.snoop_sent && victim.fail_seen && victim.slot_poisoned) begin
           victim.snoop_done = 1'b1;
           victim.lost = 1'b1;
           count_lost++;
@@ -1053,7 +1069,8 @@ module cha_tracker_tb;
           fail($sformatf("unexpected write from victim tracker %0d", trk));
         end else begin
           if (trk_mem_wr.line != lines[victim.line_index]) fail("victim write line");
-          if (trk_mem_wr.poison != victim.lost) fail("victim write poison");
+          if (trk_mem_wr.poison) fail("victim write poison");
+          if (victim.lost && !victim.slot_poisoned) fail("lost victim line written without slot poison");
           victim.write_sent = 1'b1;
           schedule(write_events, cycle + $urandom_range(10, 1), trk, 0);
         end
@@ -1075,6 +1092,9 @@ module cha_tracker_tb;
           if (trk_mem_wr.line != lines[txn.line_index]) fail("write line");
           if (trk_mem_wr.poison != write_poison(txn)) begin
             fail($sformatf("write poison of tracker %0d", trk));
+          end
+          if (txn.lost && !txn.slot_poisoned) begin
+            fail($sformatf("lost line of tracker %0d written without slot poison", trk));
           end
           txn.write_sent = 1'b1;
           schedule(write_events, cycle + $urandom_range(10, 1), trk, 0);
@@ -1232,7 +1252,8 @@ module cha_tracker_tb;
         if (!txn.decision.send_data || txn.data_sent) fail("unexpected data");
         if (!reads_finished(txn)) fail("data before the memory read returned");
         if (trk_rsp_cmd.grant != txn.decision.grant) fail("data grant");
-        if (trk_rsp_cmd.poison != txn.lost) fail("data poison");
+        if (trk_rsp_cmd.poison) fail("data poison");
+        if (txn.lost && !txn.slot_poisoned) fail("lost line answered without slot poison");
         txn.data_sent = 1'b1;
         if (txn.decision.wait_ack) schedule(ack_events, cycle + $urandom_range(100, 2), trk, 0);
       end
