@@ -48,17 +48,17 @@ First review
      - In one cycle, a new request and a victim or walk transaction both join the list of one line, and neither sees the other, so the line gets two heads.
      - serious
      - One list insertion per cycle, compared with the insertion of the cycle before. Victims no longer join line lists.
-     - ``case_model_same_line_back_to_back`` (fails, in the known-issues list); planned: formal one-owner property
+     - ``case_model_same_line_back_to_back`` (fails, in the known-issues list); one-owner property of ``make formal`` (bounded, depth 56)
    * - R5
      - A lookup one cycle behind a decision that moved line V to the victim buffer finds V neither in the row nor in the buffer, allocates it again and grants a second owner.
      - serious
      - The decision stage forwards the victim it made together with the row, and a match counts as a victim-buffer hit.
-     - ``case_model_victim_forward``; planned: formal one-owner and inclusion properties
+     - ``case_model_victim_forward``; one-owner and inclusion properties of ``make formal`` (bounded, depth 56)
    * - R6
      - A region is isolated while another requester's recall to it is still queued or in flight, so the recall is never answered or its dirty data is lost.
      - serious
      - Isolation also needs the ingress stages empty and no transaction waiting on a message to or from the region.
-     - planned: ``case_quiesce_host_ru`` (host read-unique to a line of a quiescing region, walk reaching the set last)
+     - ``case_quiesce_host_ru`` (host read-unique to a line of a quiescing region, walk reaching the set last)
    * - R7
      - The writeback buffer held each line until its B, about 64 cycles, which allows only a quarter line of writes per cycle. Draining 2,048 dirty lines took about 8,000 cycles, and mixed traffic could not keep R 90% busy.
      - serious
@@ -68,7 +68,7 @@ First review
      - Requests still in a region's ingress FIFO were thrown away at isolation and never answered.
      - serious
      - The FIFO keeps draining during a quiesce while credits are withheld.
-     - planned: ``case_quiesce_full_fifo``, formal one-answer property
+     - ``case_quiesce_full_fifo``; ``make formal`` proves no extra or mismatched answer (bounded, depth 56)
    * - R9
      - The victim bound of one recall was wrong: a victim waited behind every request on its line, and an allocation could wait through several slot turnovers.
      - serious
@@ -83,7 +83,7 @@ First review
      - Forwarding in the compare stage chained one decision into the next lookup's compare, two stages of logic in one cycle.
      - serious
      - Forwarding uses registered decision results in the decision stage.
-     - planned: synthesis and timing run of the full design at 333 MHz (``make synth``)
+     - ``make synth`` (whole design at 333 MHz, met by the synthesis estimate, no layout yet)
    * - R12
      - A request that met a busy line used one lookup on arrival and another when woken, so the ingress fell below one request per cycle.
      - serious
@@ -93,17 +93,17 @@ First review
      - A region that keeps its old credits across a re-enable can overflow its FIFO.
      - minor
      - A region zeroes its credits when its epoch changes, and the home sends no credit in that cycle.
-     - planned: ``case_reenable_credits``
+     - ``case_reenable_credits``
    * - R14
      - A failed region's own writeback or write-partial, already decided, left memory stale.
      - minor
      - The poison rule covers them: the line is written with every poison bit set.
-     - planned: ``case_timeout_during_writeback``
+     - ``case_timeout_during_writeback``
    * - R15
      - A region that joins the walk while a set read is in flight could miss that set.
      - minor
      - A region joins at the first set not yet read.
-     - planned: ``case_walk_join``
+     - ``case_walk_join``
    * - R16
      - A reset of the home alone leaves memory owing responses on IDs that are then reused.
      - minor
@@ -151,7 +151,7 @@ Second review
      - A request compares against the victim buffer and hits a slot that frees in the same cycle, then parks on it one cycle later and misses the wake-up. With light traffic the request and every later one to the line hang.
      - serious
      - The decision stage checks that the slot is still valid and holds the line, counting a free in that cycle, and otherwise sends the request back to look up again.
-     - ``case_model_park_on_freed_slot``
+     - ``case_model_park_on_freed_slot``, and the snoop filter's unit testbench (``cha_snoop_filter_tb``) with the slot freed in the compare, decision and output cycles
    * - S6
      - With the filter full, every read miss needs a victim slot. At 0.45 misses per cycle, 8 slots allow each slot about 18 cycles, which leaves too little for a recall that crosses to the fabric clock. A 20-cycle recall answer gives about 30 cycles per slot, 0.27 misses per cycle and about 53% R occupancy.
      - serious

@@ -67,7 +67,7 @@ Use cases
    * -
      - ``case_reenable_credits``, ``case_stale_epoch``
      - The region model keeps its credits unless the epoch changes. Messages with the old epoch on every channel are dropped and counted.
-     - planned
+     - listed (``case_stale_epoch`` planned)
    * - 3. A region hangs mid-recall
      - ``region_failure``
      - A region stops answering while the host reads its lines and another region keeps running. Fenced within ``TIMEOUT`` + 1,000 cycles, host reads of its lines return poison after the scrub, and every other request is answered.
@@ -75,7 +75,7 @@ Use cases
    * -
      - ``case_timeout_late_writeback``
      - The region's writeback data is sent in each cycle from 4 before to 4 after the expiry. Each run ends either with the data taken and no failure, or with the data dropped, counted and the line poisoned.
-     - planned
+     - listed
    * - 4. The snoop filter overflows
      - ``filter_overflow``
      - Random traffic from the host and all regions on 96 lines in two sets, three times what those sets hold, so nearly every allocation makes a victim. Coherence and data are checked.
@@ -133,7 +133,7 @@ Features
    * - Credits and epoch
      - ``quiesce_reenable``, ``case_reenable_credits``
      - all 8 credits in use; credit pulse while a refill runs; epoch values 0 to 3 and back to 1
-     - listed (``case_reenable_credits`` planned)
+     - listed
    * - Ordering on one line
      - ``conflicted_no_lookup``, ``hot_lines``, ``case_two_ports_one_line``
      - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line
@@ -141,7 +141,7 @@ Features
    * -
      - ``case_five_ports_one_line``
      - five ports on one line within 4 cycles; wait list of 8 or more on one line
-     - planned
+     - listed
    * - Victim buffer and allocation FIFO
      - ``filter_overflow``, ``r_busy_full_filter``, ``case_model_park_on_freed_slot``, ``case_model_alloc_fifo_order``, ``case_model_alloc_wake_same_cycle``
      - victim buffer full; request parked on a slot; parked slot freed in the cycle of the park decision; FIFO head served first; allocation queued in the cycle of a free
@@ -149,7 +149,7 @@ Features
    * -
      - ``rand_overflow``, ``case_victim_writeback``
      - allocation FIFO with 24 or more entries; victim whose owner is writing it back
-     - planned
+     - listed (``rand_overflow`` planned)
    * - Back-to-back lookups of one set
      - ``case_model_victim_forward``, ``case_model_same_line_back_to_back``
      - same-set lookups in consecutive cycles, with a victim from the first; same-line requests in consecutive cycles
@@ -169,7 +169,7 @@ Features
    * -
      - ``case_failed_drop``
      - drop while failed
-     - planned
+     - listed
    * - Unexpected messages
      - ``unexpected_messages``
      - acknowledge to an idle tracker; second snoop answer; beat for a slot that asked none; repeated beat number
@@ -185,7 +185,7 @@ Features
    * -
      - ``case_bresp_error``
      - RRESP error on beat 0 and on beat 1; BRESP error
-     - planned
+     - listed
    * - Quiesce
      - ``drain``, ``quiesce_reenable``
      - quiesce of a region owning lines in every set; requests on held credits during a quiesce
@@ -193,7 +193,7 @@ Features
    * -
      - ``case_quiesce_full_fifo``, ``case_walk_join``
      - quiesce with a full region FIFO; second region joining a walk mid-pass; walk limit 1 and 16
-     - planned
+     - listed
    * - Failure and scrub
      - ``region_failure``
      - failure during host reads of the region's lines; scrub; lost lines read back poisoned
@@ -205,7 +205,7 @@ Features
    * -
      - ``case_timeout_during_writeback``
      - failure during a writeback, a write-partial and an acknowledge wait; enable after scrub done; enable before scrub done ignored
-     - planned
+     - listed
    * - Registers, error log and interrupt
      - ``errors``
      - reset values of the global registers and ``CREDITS``; PSLVERR for unmapped and read-only; error log pop; interrupt set and clear
@@ -227,16 +227,16 @@ Corner cases
      - Status
    * - A filter victim whose owner is already writing it back
      - ``case_victim_writeback`` (both orders)
-     - planned
+     - listed
    * - A host read-unique to a line owned by a quiescing region
      - ``case_quiesce_host_ru`` (walk reaching the set last)
-     - planned
+     - listed
    * - A quiesce ordered while the region's partial write sits in the data buffer
      - ``case_quiesce_partial_in_buffer``
-     - planned
+     - listed
    * - A timeout on one region while a second region is mid-drain
      - ``case_timeout_during_drain``
-     - planned
+     - listed
    * - Epoch wraparound after four reloads
      - ``quiesce_reenable``
      - listed
@@ -271,7 +271,7 @@ the requester and memory models.
      - listed
    * - Reset in mid-traffic with recalls and a quiesce in flight
      - ``case_reset_during_quiesce``
-     - planned
+     - listed
    * - Start from random state in every flop before reset
      - every test, with the simulator's random initial values
      - planned
@@ -319,13 +319,13 @@ simulation.
    * - Property
      - Status
    * - At most one owner per line
-     - planned
+     - proved to depth 56 in ``safety.sby`` (bounded); ``a_one_owner`` in every simulation
    * - The filter includes every owned line
-     - planned
+     - proved to depth 56 in ``safety.sby`` (bounded); ``a_inclusion`` in every simulation
    * - Every request gets exactly one answer
-     - planned
+     - proved to depth 56 that no answer is extra or mismatched; that every request is answered is checked only in simulation, at the end of each test
    * - A quiesce completes within a stated depth
-     - planned
+     - proved in ``quiesce.sby`` for one owned dirty line, a 40-cycle bound at depth 74; ``a_quiesce_bound`` in every simulation
 
 Protocol model counterexamples
 ------------------------------
