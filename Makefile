@@ -36,7 +36,7 @@ lint: filelists
 	slang -q --top cha_top -DCHA_FORMAL_SIZE -f $(RTL_LIST)
 
 VL_DIR := $(BUILD)/verilator
-VL_OPT ?= -O1
+VL_OPT ?= -O0
 
 # Poppy runs the unit and top-level lists; Verilator runs the top-level list again
 test: filelists
@@ -52,7 +52,7 @@ vl-build: filelists
 	@mkdir -p $(VL_DIR)
 	@echo "vl-build: testbench and design in Verilator, log in $(VL_DIR)/build.log"
 	@cd $(VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --build-jobs $(NPROC) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
 	  -f $(TB_LIST) --top-module cha_tb -o cha_tb_sim > build.log 2>&1 \
 	  || { tail -20 build.log; exit 1; }
 
