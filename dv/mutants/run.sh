@@ -98,10 +98,10 @@ main() {
 
   # Check that every test they name passes without a fault
   baseline_failed=""
-  for pair in $(awk -F'\t' '{ print $8 ":" $9 }' "$selected" | sort -u); do
-    test=${pair%%:*}
-    seed=${pair##*:}
-    dir=$work/baseline_${test}_$seed
+  for pair in $(awk -F'\t' '{ print $8 "@" $9 }' "$selected" | sort -u); do
+    test=${pair%%@*}
+    seed=${pair##*@}
+    dir=$work/baseline_${test#unit:}_$seed
     rm -rf "$dir"
     mkdir -p "$dir"
     verdict=$(run_test "$test" "$seed" "$repo/rtl" "$dir")
