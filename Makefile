@@ -38,7 +38,7 @@ lint: filelists
 VL_DIR := $(BUILD)/verilator
 VL_OPT ?= -O0
 
-# Poppy runs the unit and top-level lists; Verilator runs the top-level list again
+# The simulator runs the unit and top-level lists; Verilator runs the top-level list again
 test: filelists
 	@echo "test: simulator $(SIMULATOR)"
 	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/units.list $(REPO)/dv/tests/tests.list
