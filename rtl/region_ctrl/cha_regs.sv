@@ -133,6 +133,25 @@ module cha_regs
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
+  // Write the low or high register half of a line address
+  function automatic cha_line_t write_line_lo(cha_line_t line, logic [APB_DATA_W-1:0] new_value,
+                                              logic [APB_DATA_W-1:0] mask);
+    cha_line_t result;
+    result = line;
+    result[LINE_LO_W-1:0] =
+        LINE_LO_W'(masked_write({line[LINE_LO_W-1:0], OFFSET_W'(0)}, new_value, mask) >> OFFSET_W);
+    return result;
+  endfunction
+
+  function automatic cha_line_t write_line_hi(cha_line_t line, logic [APB_DATA_W-1:0] new_value,
+                                              logic [APB_DATA_W-1:0] mask);
+    cha_line_t result;
+    result = line;
+    result[LINE_W-1:LINE_LO_W] =
+        LINE_HI_W'(masked_write(APB_DATA_W'(line[LINE_W-1:LINE_LO_W]), new_value, mask));
+    return result;
+  endfunction
+
   function automatic logic [COUNTER_W-1:0] saturating_add(logic [COUNTER_W-1:0] count,
                                                           logic [COUNTER_W-1:0] increment);
     logic [COUNTER_W:0] sum;
@@ -339,44 +358,36 @@ module cha_regs
       end else if (region_write) begin
         unique case (region_offset)
           REG_WIN0_BASE_LO: begin
-            window_q[region][0].base[LINE_LO_W-1:0] <=
-                LINE_LO_W'(masked_write({window_q[region][0].base[LINE_LO_W-1:0], OFFSET_W'(0)},
-                                        apb_pwdata_i, byte_mask) >> OFFSET_W);
+            window_q[region][0].base <=
+                write_line_lo(window_q[region][0].base, apb_pwdata_i, byte_mask);
           end
           REG_WIN0_BASE_HI: begin
-            window_q[region][0].base[LINE_W-1:LINE_LO_W] <=
-                LINE_HI_W'(masked_write(APB_DATA_W'(window_q[region][0].base[LINE_W-1:LINE_LO_W]),
-                                        apb_pwdata_i, byte_mask));
+            window_q[region][0].base <=
+                write_line_hi(window_q[region][0].base, apb_pwdata_i, byte_mask);
           end
           REG_WIN0_LIMIT_LO: begin
-            window_q[region][0].limit[LINE_LO_W-1:0] <=
-                LINE_LO_W'(masked_write({window_q[region][0].limit[LINE_LO_W-1:0], OFFSET_W'(0)},
-                                        apb_pwdata_i, byte_mask) >> OFFSET_W);
+            window_q[region][0].limit <=
+                write_line_lo(window_q[region][0].limit, apb_pwdata_i, byte_mask);
           end
           REG_WIN0_LIMIT_HI: begin
-            window_q[region][0].limit[LINE_W-1:LINE_LO_W] <=
-                LINE_HI_W'(masked_write(APB_DATA_W'(window_q[region][0].limit[LINE_W-1:LINE_LO_W]),
-                                        apb_pwdata_i, byte_mask));
+            window_q[region][0].limit <=
+                write_line_hi(window_q[region][0].limit, apb_pwdata_i, byte_mask);
           end
           REG_WIN1_BASE_LO: begin
-            window_q[region][1].base[LINE_LO_W-1:0] <=
-                LINE_LO_W'(masked_write({window_q[region][1].base[LINE_LO_W-1:0], OFFSET_W'(0)},
-                                        apb_pwdata_i, byte_mask) >> OFFSET_W);
+            window_q[region][1].base <=
+                write_line_lo(window_q[region][1].base, apb_pwdata_i, byte_mask);
           end
           REG_WIN1_BASE_HI: begin
-            window_q[region][1].base[LINE_W-1:LINE_LO_W] <=
-                LINE_HI_W'(masked_write(APB_DATA_W'(window_q[region][1].base[LINE_W-1:LINE_LO_W]),
-                                        apb_pwdata_i, byte_mask));
+            window_q[region][1].base <=
+                write_line_hi(window_q[region][1].base, apb_pwdata_i, byte_mask);
           end
           REG_WIN1_LIMIT_LO: begin
-            window_q[region][1].limit[LINE_LO_W-1:0] <=
-                LINE_LO_W'(masked_write({window_q[region][1].limit[LINE_LO_W-1:0], OFFSET_W'(0)},
-                                        apb_pwdata_i, byte_mask) >> OFFSET_W);
+            window_q[region][1].limit <=
+                write_line_lo(window_q[region][1].limit, apb_pwdata_i, byte_mask);
           end
           REG_WIN1_LIMIT_HI: begin
-            window_q[region][1].limit[LINE_W-1:LINE_LO_W] <=
-                LINE_HI_W'(masked_write(APB_DATA_W'(window_q[region][1].limit[LINE_W-1:LINE_LO_W]),
-                                        apb_pwdata_i, byte_mask));
+            window_q[region][1].limit <=
+                write_line_hi(window_q[region][1].limit, apb_pwdata_i, byte_mask);
           end
           REG_WIN_ENABLE: begin
             if (apb_pstrb_i[0]) begin
