@@ -15,7 +15,7 @@ RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
-.PHONY: all lint test vl-build elab synth sim unit model formal mutants filelists clean
+.PHONY: all lint test vl-build coverage elab synth sim unit model formal mutants filelists clean
 
 all: lint test elab
 
@@ -37,24 +37,37 @@ lint: filelists
 
 VL_DIR := $(BUILD)/verilator
 VL_OPT ?= -O0
+VL_BINARY := $(VL_DIR)/obj_dir/cha_tb_sim
+COVERAGE_DIR := $(BUILD)/coverage
 
-# The simulator runs the unit and top-level lists; Verilator runs the top-level list again
+# The simulator runs the unit and top-level lists; Verilator runs the top-level list again and
+# keeps the line, branch and cover point data of every test
 test: filelists
 	@echo "test: simulator $(SIMULATOR)"
 	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/units.list $(REPO)/dv/tests/tests.list
 	@echo "test: simulator $(SIMULATOR), formal size"
 	@SIZE=formal bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests_formal_size.list
 	@$(MAKE) -s vl-build
-	@echo "test: Verilator"
-	@SIM_BINARY=$(VL_DIR)/obj_dir/cha_tb_sim bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
+	@echo "test: Verilator, with coverage data for make coverage"
+	@rm -rf $(COVERAGE_DIR)/data
+	@SIM_BINARY=$(REPO)/dv/coverage/run_sim.sh VL_BINARY=$(VL_BINARY) COVERAGE_DATA=$(COVERAGE_DIR)/data \
+	  bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
 
 vl-build: filelists
 	@mkdir -p $(VL_DIR)
 	@echo "vl-build: testbench and design in Verilator, log in $(VL_DIR)/build.log"
 	@cd $(VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --coverage-line --coverage-user $(REPO)/dv/coverage/cha_coverage.vlt \
 	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
 	  -f $(TB_LIST) --top-module cha_tb -o cha_tb_sim > build.log 2>&1 \
 	  || { tail -20 build.log; exit 1; }
+
+# Line and branch coverage of the design and the test plan's cover points, from the data of the
+# Verilator run in make test; without that data it builds and runs the list itself
+coverage: filelists
+	@$(MAKE) -s vl-build
+	@bash $(REPO)/dv/coverage/run.sh $(VL_BINARY) $(COVERAGE_DIR)/data $(COVERAGE_DIR) \
+	  $(REPO)/dv/tests/tests.list
 
 sim: filelists
 	@mkdir -p $(BUILD)/sim/$(TEST)_$(SEED)
