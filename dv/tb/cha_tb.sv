@@ -664,6 +664,7 @@ module cha_tb;
   `include "cha_tb_tests_quiesce.svh"
   `include "cha_tb_tests_failure.svh"
   `include "cha_tb_cases.svh"
+  `include "cha_tb_tests_coverage.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection, watchdog and verdict
@@ -698,6 +699,9 @@ module cha_tb;
       "quiesce_reenable": test_quiesce_reenable();
       "filter_overflow": test_filter_overflow();
       "mem_errors_random": test_mem_errors_random();
+      "dbuf_bank_share": test_dbuf_bank_share();
+      "register_decode": test_register_decode();
+      "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));
