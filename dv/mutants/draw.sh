@@ -35,7 +35,7 @@ if [ ! -f "$table" ]; then
     printf "id\tfile\tline\told\tnew\toperator\tclass\ttest\tseed\n"
   } > "$table"
 fi
-next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | wc -l)
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' "$table" | sort -u | wc -l)
 
 # List every line an operator applies to
 echo "draw: listing candidate lines"

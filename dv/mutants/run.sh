@@ -88,11 +88,13 @@ export repo work limit
 
 # Main body, read whole before it runs
 main() {
-  # Select the rows to run
+  # Select the rows to run. A fault keeps its id on the rows added for it later, and each row is
+  # run under a label of its own (M06, M06+1, ...)
   selected=$work/selected.tsv
-  awk -F'\t' '$1 ~ /^M[0-9]+$/' "$table" | while IFS=$'\t' read -r id rest; do
-    if [ "$#" -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id"; then
-      printf '%s\t%s\n' "$id" "$rest"
+  awk -F'\t' -v OFS='\t' '$1 ~ /^M[0-9]+$/ { n = seen[$1]++; $1 = n ? $1 "+" n : $1; print }' \
+    "$table" | while IFS=$'\t' read -r label rest; do
+    if [ "$#" -eq 0 ] || printf '%s\n' "$@" | grep -qx "${label%+*}"; then
+      printf '%s\t%s\n' "$label" "$rest"
     fi
   done > "$selected"
 
@@ -123,8 +125,14 @@ main() {
     printf '%s\0' "$id" "$file" "$line" "$old" "$new" "$operator" "$class" "$test" "$seed"
   done < "$selected" | xargs -0 -n 9 -P "$jobs" bash -c 'run_mutant "$@"' run_mutant
 
-  # Summary
-  results=$(cat "$work"/M*.result 2> /dev/null)
+  # Summary, one verdict a fault: killed if any of its rows kills it, else survived if any row
+  # ran to the end, else the first row's verdict
+  rows=$(cat "$work"/M*.result 2> /dev/null)
+  results=$(awk '{
+      id = $1; sub(/\+.*/, "", id)
+      if (!(id in verdict)) { order[++n] = id; verdict[id] = $2; line[id] = $0 }
+      if ($2 == "killed" || ($2 == "survived" && verdict[id] != "killed")) { verdict[id] = $2; line[id] = $0 }
+    } END { for (i = 1; i <= n; i++) { $0 = line[order[i]]; $1 = order[i]; print } }' <<< "$rows")
   count() {
     grep -c " $1 " <<< "$results" || true
   }
@@ -137,20 +145,35 @@ main() {
   echo "mutants: $killed killed, $survived survived, $broken build errors, $timed_out time-outs," \
     "$gone lines gone, $baseline with a failing baseline test, $(($(date +%s) - total_start)) s"
 
-  # Survivors recorded in the known-issues list do not fail the run; any other row that is not killed does
+  # A survivor recorded as proved, waived or a known issue does not fail the run; any other fault
+  # that is not killed does
   known=0
+  proved=0
+  waived=0
   for id in $(awk '$2 == "survived" { print $1 }' <<< "$results"); do
-    if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$survivors"; then
-      known=$((known + 1))
-      echo "mutants: $id survives, recorded in $(basename "$survivors") and the known-issues list"
-    fi
+    outcome=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$survivors")
+    case $outcome in
+      proved)
+        echo "mutants: $id survives its test and is proved equivalent ($(basename "$survivors"))"
+        proved=$((proved + 1))
+        ;;
+      waived)
+        echo "mutants: $id survives and is waived ($(basename "$survivors"))"
+        waived=$((waived + 1))
+        ;;
+      survives)
+        echo "mutants: $id survives, recorded in $(basename "$survivors") and the known-issues list"
+        known=$((known + 1))
+        ;;
+    esac
   done
   for id in $(awk '$2 == "killed" { print $1 }' <<< "$results"); do
     if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$survivors"; then
       echo "mutants: $id is killed now; take it out of $(basename "$survivors")"
     fi
   done
-  failed=$((survived - known + broken + timed_out + gone + baseline))
+  failed=$((survived - known - proved - waived + broken + timed_out + gone + baseline))
+  echo "mutants: $proved survivors proved equivalent, $waived waived"
   echo "known issues: $known recorded survivors"
   echo "$killed passed, $failed failed"
   [ "$failed" -eq 0 ]
