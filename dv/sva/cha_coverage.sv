@@ -241,7 +241,11 @@ module cha_coverage
   endgroup
 
   covergroup cg_memory_read;
-    cp_reads: coverpoint sample_reads {bins fewer = {[1 : MEM_READS - 1]}; bins all = {MEM_READS};}
+    cp_reads: coverpoint sample_reads {
+      bins fewer = {[1 : MEM_READS - 1]};
+      bins every_general_tracker = {NUM_GENERAL};
+      bins all = {MEM_READS};
+    }
   endgroup
 
   covergroup cg_memory_beat;
