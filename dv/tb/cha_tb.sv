@@ -702,6 +702,7 @@ module cha_tb;
       "dbuf_bank_share": test_dbuf_bank_share();
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
+      "error_answers": test_error_answers();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

@@ -133,3 +133,34 @@
     wait_idle("the held acknowledge");
     flush_and_compare();
   endtask
+
+  // Error answers for the opcodes the errors test leaves out, each checked in the log
+  task automatic test_error_answers();
+    cha_line_t base;
+    cha_line_t limit;
+    logic [ADDR_W-1:0] wrong;
+    start();
+    quiet_knobs();
+    base  = line_at('h3000);
+    limit = line_at('h30ff);
+    enable_region_window(0, base, limit);
+    wrong = addr_of(line_at('h3020)) ^ (ADDR_W'(1) << OFFSET_W);
+
+    note("host requests for another instance");
+    error_case(HOST_PORT, OP_READ_UNIQUE, wrong, ERR_INSTANCE, "host read-unique, wrong instance");
+    error_case(HOST_PORT, OP_CLEAN_UNIQUE, wrong, ERR_INSTANCE,
+               "host clean-unique, wrong instance");
+    error_case(HOST_PORT, OP_EVICT, wrong, ERR_INSTANCE, "host evict, wrong instance");
+
+    note("region requests outside its windows");
+    error_case(0, OP_EVICT, addr_of(line_at('h4010)), ERR_WINDOW, "region evict outside windows");
+    error_case(0, OP_WRITEBACK, wrong, ERR_INSTANCE, "region writeback, wrong instance");
+
+    note("ordinary traffic afterwards");
+    host.pool = make_pool(16, 'h3000, 256);
+    region[0].pool = make_pool(16, 'h3000, 256);
+    host.random_on = 1;
+    region[0].random_on = 1;
+    tick(2000);
+    flush_and_compare();
+  endtask
