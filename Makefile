@@ -64,8 +64,11 @@ vl-build: filelists
 
 # Line and branch coverage of the design and the test plan's cover points, from the data of the
 # Verilator run in make test; without that data it builds and runs the list itself
+VL_SOURCES = $(shell find $(RTL_DIR) $(REPO)/dv/tb $(REPO)/dv/sva $(REPO)/dv/coverage \
+  \( -name '*.sv' -o -name '*.svh' -o -name '*.vlt' -o -name '*.f' \) -newer $(VL_BINARY) 2> /dev/null)
+
 coverage: filelists
-	@$(MAKE) -s vl-build
+	@if [ ! -x $(VL_BINARY) ] || [ -n "$(VL_SOURCES)" ]; then $(MAKE) -s vl-build; fi
 	@bash $(REPO)/dv/coverage/run.sh $(VL_BINARY) $(COVERAGE_DIR)/data $(COVERAGE_DIR) \
 	  $(REPO)/dv/tests/tests.list
 

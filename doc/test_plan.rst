@@ -367,3 +367,209 @@ product size they run the same stimulus, which may not reach the race.
    * - An allocation joins the empty FIFO in the cycle its slot is freed and is never woken
      - ``case_model_alloc_wake_same_cycle``
      - listed
+
+Coverage
+--------
+
+``make coverage`` reports line and branch coverage of the RTL and the cover
+points below. The Verilator build of ``make test`` is instrumented for it
+(``--coverage-line`` and ``--coverage-user``, with the testbench and the
+checkers left out by ``dv/coverage/cha_coverage.vlt``), and every test of
+``dv/tests/tests.list`` run there writes its own data file under
+``build/coverage/data``. ``make coverage`` merges those files with
+``verilator_coverage``, so continuous integration builds the testbench only
+once. Where a listed test has no data newer than the binary, ``make coverage``
+runs the whole list in Verilator itself first.
+
+A line counts as covered when a statement block that contains it has run, and a
+branch arm when an ``if`` or ``else`` arm, a ``case`` item or one side of a
+``?:`` operator has been taken. The instances of one source line are merged.
+The target is 90% of lines and 90% of branch arms over the whole RTL. The check
+fails below either target, when a listed test left no data (a test listed as a
+known issue excepted), and when a line of the data or of the exclusion list
+cannot be parsed.
+
+Exclusions are listed with their reasons in ``dv/coverage/exclusions.tsv``. An
+entry names the source text of its line, and the check fails if that text is gone
+or matches no coverage point, so the list cannot go stale. Only arms that no
+stimulus can reach at the product size are excluded. A hole that a test could
+reach gets a test.
+
+Four listed tests were written for holes and for a surviving test bug:
+``register_decode`` (free offsets of every region block),
+``unexpected_tracker_numbers`` (an acknowledge for a tracker number past the last
+tracker, and one for every tracker from a region that waits for nothing),
+``error_answers`` (the error answers the ``errors`` test leaves out) and
+``dbuf_bank_share`` (requester data and memory data competing for the data buffer
+banks, with the longest run of ``axi_r_ready_o`` low checked against 8 cycles).
+
+.. list-table:: Results of ``make coverage``, 80 tests of ``dv/tests/tests.list``
+   :header-rows: 1
+   :widths: 22 26 26
+
+   * - Unit
+     - Lines
+     - Branch arms
+   * - ``common``
+     - 21 of 21 (100%)
+     - 24 of 24 (100%)
+   * - ``data_buffer``
+     - 94 of 94 (100%)
+     - 68 of 68 (100%)
+   * - ``ingress``
+     - 117 of 119 (98.3%)
+     - 42 of 46 (91.3%)
+   * - ``mem_if``
+     - 96 of 96 (100%)
+     - 119 of 120 (99.2%)
+   * - ``region_ctrl``
+     - 247 of 249 (99.2%)
+     - 83 of 86 (96.5%)
+   * - ``snoop_engine``
+     - 61 of 61 (100%)
+     - 23 of 24 (95.8%)
+   * - ``snoop_filter``
+     - 176 of 176 (100%)
+     - 101 of 102 (99.0%)
+   * - ``top``
+     - 19 of 19 (100%)
+     - 2 of 2 (100%)
+   * - ``tracker``
+     - 175 of 175 (100%)
+     - 158 of 162 (97.5%)
+   * - Overall
+     - 1,006 of 1,010 (99.6%)
+     - 620 of 634 (97.8%)
+
+The holes left are written to ``build/coverage/report.txt``. Three of them are
+``if`` arms of the ingress request check that run but are not counted: each is a
+``return`` inside a function, and the counts of the ``else`` arms below them
+show how often they were taken. The others are a saturating counter and the error
+log overflow count at their limits (2^32 and 2^16 events), a credit count above
+``REGION_CREDITS``, a drop count at its 15-pulse limit, an unaligned register
+address, a write to ``WIN_ENABLE`` without ``PSTRB[0]``, a read and a write memory
+error waiting in the same cycle, a stalled message after its region has failed,
+the allocation FIFO pointer wrapping, and four tracker paths for an allocation
+wake or a failed requester.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in the checker module ``cha_coverage``, bound
+into ``cha_top``. Most sample the ports, and a few sample the signals between
+the units. ``make coverage`` counts the hits of every bin from the data files,
+because ``get_coverage()`` returns 0 in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Covergroup
+     - Bins
+   * - ``cg_host_answer``
+     - Each host opcode with each answer it can get: data, completion with a
+       grant, data request, stale completion and error answer
+   * - ``cg_host_grant``
+     - Data granted Shared and Unique
+   * - ``cg_region_answer``
+     - Each region opcode with each answer it can get, and host opcodes sent by a
+       region
+   * - ``cg_write_partial_bytes``
+     - Write-partial data beats with no, some and all bytes enabled
+   * - ``cg_snoop_answer``
+     - Host and region answers without data, and with data before, between and
+       after their two data beats
+   * - ``cg_credit``
+     - A region request sent with its last credit, so that all credits are in
+       use, and one sent while the region held all its credits
+   * - ``cg_epoch``
+     - Every epoch step, 0 to 1, 1 to 2, 2 to 3 and the wrap from 3 to 0
+   * - ``cg_region_state``
+     - Every region state change: enable, quiesce, isolation, failure while
+       active and while quiescing, enable after a failure
+   * - ``cg_walk_join``
+     - A region joining the walk alone, and while another region quiesces or
+       fails
+   * - ``cg_line_order``
+     - Requests open on one line (1, 2 to 4, 5 to 7, 8 or more), and ports that
+       sent a request for one line within 4 cycles (1 to 5)
+   * - ``cg_memory_read``
+     - Reads in flight at an AR: fewer than ``MEM_READS``, as many as there are
+       general trackers (``NUM_GENERAL``), and ``MEM_READS``
+   * - ``cg_memory_beat``
+     - R beats of different IDs interleaved, RPOISON on one word and on two or more,
+       RRESP errors on beat 0 and beat 1
+   * - ``cg_memory_write``
+     - A BRESP error
+   * - ``cg_victim``
+     - Victim slots in use (fewer than ``NUM_VICTIMS`` and all), and allocations
+       waiting for a slot (1 to 7, 8 to 23, 24 or more)
+   * - ``cg_error_log``
+     - Every error log code
+   * - ``cg_apb``
+     - Register accesses with and without ``PSLVERR``
+
+In the run above 83 of the 85 bins are hit. The allocation FIFO never holds 24
+or more requests, because the overflow test that should fill it
+(``rand_overflow``) is not written. ``MEM_READS`` reads in flight are never
+reached: only the ``NUM_GENERAL`` (40) general trackers take requests that read
+memory, and 40 is the most seen (``tracker_reuse``).
+
+Deliberate test bugs
+--------------------
+
+``make mutants`` plants each of the 30 faults of ``dv/mutants/mutants.tsv`` in
+a copy of ``rtl/`` and runs the test named in its row. These faults are
+deliberate test bugs and are never applied to the RTL itself. The draw covers
+every unit folder: ingress 6 rows, tracker 4, snoop filter 4, snoop engine 4,
+memory interface 4, data buffer 4 and region control 4, with 15 rows in control
+logic and 15 in data paths.
+
+A fault that survives its test is recorded in ``dv/mutants/survivors.tsv`` with
+its outcome. ``dv/mutants/prove.sh`` runs the equivalence proofs, one ``eqy``
+file a fault in ``dv/mutants/proofs/``, each on a copy of ``rtl/`` with the fault
+planted. A proof leaves the changed register or net unmatched, so that it is
+carried inside the proof with the logic that reads it, and it passes only if
+every output and every other register of the unit matches. A proof of a reset
+value therefore shows that the register is written before anything reads it.
+The proofs are not part of continuous integration, because each takes 13 to 21
+minutes on the shared machine. The ``M19`` proof file was also run once against a
+change that does alter behaviour (the timer's recall flag loaded with 1 at every
+restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Fault
+     - Outcome
+     - Evidence
+   * - M04
+     - survives
+     - The idle term it breaks is covered by the tracker's busy vector, but that
+       takes an invariant across two units, and no proof has been run.
+   * - M06
+     - waived
+     - Changes which writer wins a data buffer bank conflict, which is not
+       specified. ``dbuf_bank_share`` measures the longest run of
+       ``axi_r_ready_o`` low: 1 cycle without the fault and 5 with it, against
+       the 8 the interface allows.
+   * - M09
+     - survives
+     - The busy term it removes is also held low by the ingress idle vector. An
+       ``eqy`` run on the whole top at the formal size did not finish
+       partitioning in 20 minutes.
+   * - M18
+     - waived
+     - Changes only whether the walk or a lookup reads the filter first in the
+       first cycle after reset in which both ask, and that order is free.
+   * - M19
+     - proved
+     - ``M19.eqy``, snoop engine at the product size
+   * - M24
+     - proved
+     - ``M24.eqy``, tracker at the formal size
+   * - M25
+     - proved
+     - ``M25.eqy``, snoop filter at the product size, with the filter RAM as a
+       black box
