@@ -57,8 +57,20 @@ Use cases
      - A region owning 2,048 dirty lines, four in every set, is quiesced and isolated within 6,000 cycles, owns no line afterwards, and every line reads back its data.
      - listed
    * -
+     - ``drain_clean``
+     - The same drain with all 2,048 lines clean, so the recalls carry no data and nothing is written to memory.
+     - listed
+   * -
      - ``drain_loaded``
-     - The drain above while the three other regions run the throughput workload below. Both figures are reported.
+     - The drain above while the three other regions run the mixed workload below. The drain must stay within 6,000 cycles and each other region must keep at least 60% of its unloaded throughput, in the same run.
+     - listed
+   * -
+     - ``drain_loaded_stress``
+     - The same with the stress workload below. The throughput figure must hold, and the drain is reported against the memory write bandwidth bound that the test computes from its own unloaded write rate.
+     - listed
+   * -
+     - ``quiesce_read_own_behind_walk``
+     - During the drain of 2,048 dirty lines the quiescing region spends each of its held credits, one at a time, on a read-own to a set the walk has already read, and dirties the line. It owns nothing at isolation, the host reads back every such line, and the drain stays within 6,000 cycles.
      - listed
    * -
      - ``quiesce_reenable``
@@ -88,24 +100,41 @@ Use cases
 Throughput workload during a drain
 ----------------------------------
 
-The figure "other regions keep at least 60% of their unloaded throughput during a
-drain" is measured by ``drain_loaded`` with this workload:
+The drain target and the figure "other regions keep at least 60% of their
+unloaded throughput during a drain" must hold together, because the
+reconfiguration use case drains one region while the others keep running.
+``drain_loaded`` measures both in one run with this workload:
 
 * Region 0 owns 2,048 dirty lines, spread evenly over the 512 sets, and is
   quiesced.
 * Regions 1, 2 and 3 each work on 128 lines of their own window, disjoint from
   every other region's lines, so they never meet region 0 or each other.
-* Each of them issues read-own of a line it holds Invalid and writeback of a line
-  it holds dirty, alternating, and sends a request whenever it holds a credit.
-* Every requester answers within 16 cycles and holds no ready low, and the host
-  is idle.
+* Each of them runs the region request mix of the mixed random traffic
+  (``mixed_random``), with the region model's default mix: a read-own of a line
+  it holds Invalid, and for a line it owns a store, an evict when clean, a
+  writeback when dirty (half of them with partial byte enables) or, in 15% of
+  requests, a write-partial. It sends a request whenever it holds a credit.
+* Every requester answers at once and holds no ready low, and the host is idle.
 * Throughput is the number of completed requests (data or completion received)
   per 1,000 cycles, counted per region.
 
+The mix is that of the random traffic of use case 1, so the figure describes
+ordinary running accelerators rather than a load chosen for the drain. It was
+fixed before the test was first run with it.
+
 The unloaded figure comes from the same workload with no quiesce, over 6,000
-cycles. The loaded figure is counted from the quiesce write to the quiesce-done
-status bit. The test reports the ratio for each region and fails if any is below
-0.60.
+cycles after 500 cycles of warm-up. The loaded figure is counted from the
+quiesce write to the quiesce-done status bit. The test fails if the drain takes
+more than 6,000 cycles or if any region's ratio is below 0.60.
+
+``drain_loaded_stress`` runs the same sequence with a write-heavy stress
+workload instead: each other region alternates a read-own of a line it holds
+Invalid and a writeback of a line it holds dirty, so about half of its requests
+write a full line. Its throughput ratio must stay at or above 0.60. Its drain is
+reported together with the bound that memory write bandwidth sets: the drain's
+4,096 W beats and 60% of the others' unloaded W beats share one W beat a cycle,
+so the drain cannot end before ``4096 / (1 - 0.6 w)`` cycles, where ``w`` is the
+others' unloaded W beats per cycle, measured by the same test.
 
 Features
 --------
