@@ -22,6 +22,7 @@ module cha_region_ctrl_checker
     input logic              [NUM_REGIONS-1:0]      rcm_fail_pulse_o,
     input logic              [NUM_REGIONS-1:0]      rcm_walk_join_o,
     input logic              [NUM_REGIONS-1:0]      rcm_walk_scrub_o,
+    input logic              [NUM_REGIONS-1:0]      rcm_walk_handoff_o,
     input logic              [NUM_REGIONS-1:0]      rcm_reg_quiesce_done_o,
     input logic              [NUM_REGIONS-1:0]      rcm_reg_failed_o,
     input logic              [NUM_REGIONS-1:0]      region_live
@@ -135,6 +136,22 @@ module cha_region_ctrl_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       rcm_walk_join_o[region] && (state == REGION_QUIESCING) |->
         ing_rcm_idle_i[region] && !trk_rcm_busy_i[region]);
+
+    // Hand-offs are taken only while quiescing, from the cycle after the join
+    a_handoff_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rcm_walk_handoff_o[region] |-> (state == REGION_QUIESCING) || snp_rcm_expire_i[region]);
+
+    a_handoff_after_join :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        rcm_walk_handoff_o[region]
+    ) |-> $past(
+        rcm_walk_join_o[region]
+    ));
+
+    a_handoff_until_isolated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rcm_walk_handoff_o[region] && rcm_reg_quiesce_done_o[region] |=> !rcm_walk_handoff_o[region]);
 
     // Commands act in the states that take them
     a_quiesce_acts :

@@ -3,22 +3,32 @@
 module cha_sf_walk_checker
   import cha_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic       [ NUM_REGIONS-1:0] rcm_walk_join_i,
-    input logic                          walk_sf_rd_valid_o,
-    input cha_set_t                      walk_sf_rd_set_o,
-    input logic                          sf_walk_rd_ready_i,
-    input logic                          sf_walk_row_valid_i,
-    input logic                          walk_trk_spawn_valid_o,
-    input cha_spawn_t                    walk_trk_spawn_o,
-    input logic                          trk_walk_spawn_ready_i,
-    input logic                          trk_walk_spawn_done_i,
-    input logic       [ NUM_REGIONS-1:0] walk_rcm_done_o,
-    input logic                          row_push_ready,
-    input logic       [WALK_LIMIT_W-1:0] inflight_q,
-    input logic       [WALK_LIMIT_W-1:0] limit,
-    input logic       [ NUM_REGIONS-1:0] member_q
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic       [ NUM_REGIONS-1:0]                              rcm_walk_join_i,
+    input logic       [ NUM_REGIONS-1:0]                              rcm_walk_handoff_i,
+    input logic                                                       sf_walk_own_valid_c6_i,
+    input cha_spawn_t                                                 sf_walk_own_c6_i,
+    input logic                                                       walk_sf_rd_valid_o,
+    input cha_set_t                                                   walk_sf_rd_set_o,
+    input logic                                                       sf_walk_rd_ready_i,
+    input logic                                                       sf_walk_row_valid_i,
+    input logic                                                       walk_trk_spawn_valid_o,
+    input cha_spawn_t                                                 walk_trk_spawn_o,
+    input logic                                                       trk_walk_spawn_ready_i,
+    input logic                                                       trk_walk_spawn_done_i,
+    input logic       [ NUM_REGIONS-1:0]                              walk_rcm_done_o,
+    input logic                                                       row_push_ready,
+    input logic       [WALK_LIMIT_W-1:0]                              inflight_q,
+    input logic       [WALK_LIMIT_W-1:0]                              limit,
+    input logic       [ NUM_REGIONS-1:0]                              member_q,
+    input logic       [ NUM_REGIONS-1:0]                              owed_q,
+    input logic                                                       handoff_push,
+    input logic                                                       handoff_push_ready,
+    input logic                                                       handoff_load,
+    input cha_spawn_t                                                 handoff_head,
+    input logic       [ NUM_REGIONS-1:0][$clog2(HANDOFF_DEPTH+1)-1:0] handoff_count_q,
+    input logic                                                       barrier
 );
 
   // Set read handshake
@@ -43,7 +53,24 @@ module cha_sf_walk_checker
 
   a_spawn_member :
   assert property (@(posedge clk) disable iff (!rst_n)
-    walk_trk_spawn_valid_o |-> member_q[walk_trk_spawn_o.region]);
+    walk_trk_spawn_valid_o |-> member_q[walk_trk_spawn_o.region] || owed_q[walk_trk_spawn_o.region]);
+
+  // Hand-offs: never refused, at most one per credit of a region, spawned as they were taken
+  a_handoff_room :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_push |-> handoff_push_ready);
+
+  a_handoff_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sf_walk_own_valid_c6_i && rcm_walk_handoff_i[sf_walk_own_c6_i.region] |-> handoff_push);
+
+  a_handoff_spawned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handoff_load |=> walk_trk_spawn_valid_o && (walk_trk_spawn_o == $past(
+      handoff_head
+  )));
+
+  a_handoff_not_in_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_load |-> !barrier);
 
   // Walk transactions in flight
   a_inflight_limit :
@@ -62,6 +89,23 @@ module cha_sf_walk_checker
   assert property (@(posedge clk) disable iff (!rst_n) (walk_rcm_done_o & member_q) == '0);
 
   for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_region
+    a_handoff_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(handoff_count_q[region]) <= int'(REGION_CREDITS));
+
+    // Done waits for every hand-off of the region to be spawned and to end
+    a_done_after_handoffs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_rcm_done_o[region] |-> (handoff_count_q[region] == '0) && !owed_q[region]);
+
+    c_handoff :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      handoff_push && (sf_walk_own_c6_i.region == cha_region_t'(region)));
+
+    c_handoff_after_pass :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      handoff_push && (sf_walk_own_c6_i.region == cha_region_t'(region)) && !member_q[region]);
+
     a_join_clears_done :
     assert property (@(posedge clk) disable iff (!rst_n)
       rcm_walk_join_i[region] |=> member_q[region] && !walk_rcm_done_o[region]);

@@ -13,6 +13,8 @@ module cha_snoop_filter_checker
   input logic                                   sf_walk_rd_ready_o,
   input logic                                   sf_walk_row_valid_o,
   input cha_walk_row_t                          sf_walk_row_o,
+  input logic                                   sf_walk_own_valid_c6_o,
+  input cha_spawn_t                             sf_walk_own_c6_o,
   input logic                                   sf_trk_dec_valid_c6_o,
   input cha_decision_t                          sf_trk_dec_c6_o,
   input logic                                   sf_trk_vic_valid_c6_o,
@@ -55,6 +57,17 @@ module cha_snoop_filter_checker
     return (lkp.port < cha_port_t'(NUM_REGIONS)) && (lkp.opcode >= OP_WRITEBACK)
         && (lkp.opcode <= OP_WRITE_PARTIAL);
   endfunction
+
+  // Every granted read-own hands its line and region to the walk, and nothing else does
+  a_own_handoff :
+  assert property (sf_trk_dec_valid_c6_o && (sf_trk_dec_c6_o.grant == GRANT_OWNED)
+                   |-> sf_walk_own_valid_c6_o);
+
+  a_handoff_is_read_own :
+  assert property (sf_walk_own_valid_c6_o |-> sf_trk_dec_valid_c6_o
+                   && (sf_trk_dec_c6_o.grant == GRANT_OWNED)
+                   && (sf_walk_own_c6_o.line == $past(c5_lkp_q.line))
+                   && (region_port(sf_walk_own_c6_o.region) == $past(c5_lkp_q.port)));
 
   // Clear after reset
   a_init_stays :

@@ -39,6 +39,8 @@ package cha_pkg;
   localparam int unsigned TRK_W = $clog2(NUM_TRACKERS);
   localparam int unsigned VICTIM_W = (NUM_VICTIMS > 1) ? $clog2(NUM_VICTIMS) : 1;
   localparam int unsigned CREDIT_W = $clog2(REGION_CREDITS + 1);
+  // Read-owns of quiescing regions waiting for their walk recall, at most one per held credit
+  localparam int unsigned HANDOFF_DEPTH = NUM_REGIONS * REGION_CREDITS;
 
   // Address layout
   localparam int unsigned ADDR_W = 48;

@@ -22,6 +22,7 @@ module cha_region_ctrl
     output logic              [NUM_REGIONS-1:0]      rcm_fail_pulse_o,
     output logic              [NUM_REGIONS-1:0]      rcm_walk_join_o,
     output logic              [NUM_REGIONS-1:0]      rcm_walk_scrub_o,
+    output logic              [NUM_REGIONS-1:0]      rcm_walk_handoff_o,
     output logic              [NUM_REGIONS-1:0]      rcm_reg_quiesce_done_o,
     output logic              [NUM_REGIONS-1:0]      rcm_reg_failed_o
 );
@@ -35,8 +36,6 @@ module cha_region_ctrl
     cha_window_t [1:0] window_q;
     logic joined_q;
     logic joined_d;
-    logic rewalk_q;
-    logic rewalk_d;
     logic scrub_done_q;
     logic scrub_done_d;
     logic refill_q;
@@ -56,13 +55,11 @@ module cha_region_ctrl
 
     // Sequence the quiesce and the scrub
     // A quiescing region keeps the credits it holds, so a read-own can arrive after the walk
-    // has passed its set. Any request seen after the walk joined starts another full pass
-    // when this one ends, so the region owns nothing at isolation. Passes are bounded by the
-    // credits the region held when the quiesce began.
+    // has passed its set. The walk joins once none of the region's requests is left, and from
+    // then on every line the region wins is handed to the walk for its own recall.
     always_comb begin
       state_d = state_q;
       joined_d = joined_q;
-      rewalk_d = rewalk_q;
       scrub_done_d = scrub_done_q;
       pass_done = 1'b0;
       walk_join = 1'b0;
@@ -78,7 +75,6 @@ module cha_region_ctrl
           end else if (reg_rcm_quiesce_i[region]) begin
             state_d  = REGION_QUIESCING;
             joined_d = 1'b0;
-            rewalk_d = 1'b0;
           end
         end
         REGION_QUIESCING: begin
@@ -89,17 +85,11 @@ module cha_region_ctrl
           end else if (!joined_q) begin
             if (ing_rcm_idle_i[region] && !trk_rcm_busy_i[region]) begin
               joined_d  = 1'b1;
-              rewalk_d  = 1'b0;
               walk_join = 1'b1;
             end
-          end else if (drained && !rewalk_q) begin
+          end else if (drained) begin
             state_d   = REGION_ISOLATED;
             pass_done = 1'b1;
-          end else if (drained) begin
-            rewalk_d  = 1'b0;
-            walk_join = 1'b1;
-          end else if (!ing_rcm_idle_i[region]) begin
-            rewalk_d = 1'b1;
           end
         end
         REGION_FAILED: begin
@@ -119,13 +109,11 @@ module cha_region_ctrl
       if (!rst_n) begin
         state_q <= REGION_ISOLATED;
         joined_q <= 1'b0;
-        rewalk_q <= 1'b0;
         scrub_done_q <= 1'b0;
         refill_q <= 1'b0;
       end else begin
         state_q <= state_d;
         joined_q <= joined_d;
-        rewalk_q <= rewalk_d;
         scrub_done_q <= scrub_done_d;
         refill_q <= enable_ok;
       end
@@ -151,6 +139,7 @@ module cha_region_ctrl
     assign rcm_fail_pulse_o[region] = expire;
     assign rcm_walk_join_o[region] = walk_join;
     assign rcm_walk_scrub_o[region] = (state_q == REGION_FAILED) || expire;
+    assign rcm_walk_handoff_o[region] = (state_q == REGION_QUIESCING) && joined_q;
     // Report the end of a pass in the cycle before isolation, or while failed for a scrub
     assign rcm_reg_quiesce_done_o[region] = pass_done;
     assign rcm_reg_failed_o[region] = expire;

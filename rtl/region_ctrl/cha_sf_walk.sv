@@ -11,12 +11,15 @@ module cha_sf_walk
     // verilator lint_off UNUSEDSIGNAL
     input  logic          [ NUM_REGIONS-1:0] rcm_walk_scrub_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic          [ NUM_REGIONS-1:0] rcm_walk_handoff_i,
     input  logic          [WALK_LIMIT_W-1:0] reg_walk_limit_i,
     output logic                             walk_sf_rd_valid_o,
     output cha_set_t                         walk_sf_rd_set_o,
     input  logic                             sf_walk_rd_ready_i,
     input  logic                             sf_walk_row_valid_i,
     input  cha_walk_row_t                    sf_walk_row_i,
+    input  logic                             sf_walk_own_valid_c6_i,
+    input  cha_spawn_t                       sf_walk_own_c6_i,
     output logic                             walk_trk_spawn_valid_o,
     output cha_spawn_t                       walk_trk_spawn_o,
     input  logic                             trk_walk_spawn_ready_i,
@@ -28,6 +31,7 @@ module cha_sf_walk
   localparam int unsigned ROW_DEPTH = 4;
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned SET_COUNT_W = SET_W + 1;
+  localparam int unsigned HANDOFF_COUNT_W = $clog2(HANDOFF_DEPTH + 1);
 
   typedef logic [NUM_REGIONS-1:0] region_mask_t;
 
@@ -37,6 +41,8 @@ module cha_sf_walk
   logic          [ NUM_REGIONS-1:0][ROW_COUNT_W-1:0] rows_left_q;
   logic          [ NUM_REGIONS-1:0]                  issuing;
   logic          [ NUM_REGIONS-1:0]                  finishing;
+  logic          [ NUM_REGIONS-1:0]                  handoff_ending;
+  logic          [ NUM_REGIONS-1:0]                  owed_q;
   cha_set_t                                          pointer_q;
   logic                                              read_fire;
 
@@ -58,6 +64,8 @@ module cha_sf_walk
   logic          [     SF_WAYS-1:0]                  pick_way;
   logic          [       WAY_W-1:0]                  pick_index;
   logic                                              spawn_load;
+  logic                                              row_load;
+  logic                                              spawn_room;
   logic                                              spawn_valid_q;
   cha_spawn_t                                        spawn_q;
   logic          [WALK_LIMIT_W-1:0]                  inflight_q;
@@ -131,10 +139,76 @@ module cha_sf_walk
     end
   end
 
-  // Stop spawning while a finished pass waits for its transactions to end
+  // Queue read-owns that quiescing regions won after joining
+  // The queue never refuses a hand-off, because a region that joined holds at most
+  // REGION_CREDITS requests and every region's hand-offs are spawned before it is isolated.
+  logic                                                  handoff_push;
+  logic                                                  handoff_valid;
+  logic                                                  handoff_load;
+  cha_spawn_t                                            handoff_head;
+  logic       [    NUM_REGIONS-1:0]                      handoff_push_region;
+  logic       [    NUM_REGIONS-1:0]                      handoff_idle;
+  logic       [    NUM_REGIONS-1:0][HANDOFF_COUNT_W-1:0] handoff_count_q;
+  // Only the bound checker reads the queue's ready and count
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                                  handoff_push_ready;
+  logic       [HANDOFF_COUNT_W-1:0]                      handoff_fill;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign handoff_push = sf_walk_own_valid_c6_i && rcm_walk_handoff_i[sf_walk_own_c6_i.region];
+
+  cha_fifo #(
+      .T    (cha_spawn_t),
+      .DEPTH(HANDOFF_DEPTH)
+  ) u_handoff_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush_i     (1'b0),
+      .push_valid_i(handoff_push),
+      .push_ready_o(handoff_push_ready),
+      .push_data_i (sf_walk_own_c6_i),
+      .pop_valid_o (handoff_valid),
+      .pop_ready_i (handoff_load),
+      .pop_data_o  (handoff_head),
+      .count_o     (handoff_fill)
+  );
+
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_handoff
+    logic push_here;
+    logic pop_here;
+
+    assign push_here = handoff_push && (sf_walk_own_c6_i.region == cha_region_t'(region));
+    assign pop_here = handoff_load && (handoff_head.region == cha_region_t'(region));
+    assign handoff_push_region[region] = push_here;
+    assign handoff_idle[region] = (handoff_count_q[region] == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        handoff_count_q[region] <= '0;
+      end else if (push_here != pop_here) begin
+        handoff_count_q[region] <= push_here ? handoff_count_q[region] + 1'b1
+            : handoff_count_q[region] - 1'b1;
+      end
+    end
+
+    // A region's spawned hand-offs are owed until no walk transaction is in flight
+    assign handoff_ending[region] = owed_q[region] && handoff_idle[region] && !member_q[region];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q[region] <= 1'b0;
+      end else if (barrier_clear) begin
+        owed_q[region] <= 1'b0;
+      end else if (pop_here) begin
+        owed_q[region] <= 1'b1;
+      end
+    end
+  end
+
+  // Stop spawning while a finished pass or hand-off waits for its transactions to end
   // The tracker reports ends without a region, so a region's last transactions are known to
   // have ended only once none is in flight.
-  assign barrier = (finishing != '0);
+  assign barrier = (finishing != '0) || (handoff_ending != '0);
   assign barrier_clear = barrier && (inflight_q == '0) && !spawn_valid_q;
 
   // Clamp the programmed limit to 1..WALK_MAX
@@ -149,8 +223,11 @@ module cha_sf_walk
 
   assign limit = (reg_walk_limit_i == '0) ? WALK_LIMIT_W'(1) : limit_high;
 
-  assign spawn_load = (pending_ways != '0) && !barrier && (inflight_q < limit)
-      && (!spawn_valid_q || trk_walk_spawn_ready_i);
+  // Hand-offs go ahead of row spawns, since there are few of them
+  assign spawn_room = !barrier && (inflight_q < limit) && (!spawn_valid_q || trk_walk_spawn_ready_i);
+  assign handoff_load = handoff_valid && spawn_room;
+  assign row_load = (pending_ways != '0) && !handoff_valid && spawn_room;
+  assign spawn_load = handoff_load || row_load;
   assign row_pop = row_valid && (pending_ways == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,7 +235,7 @@ module cha_sf_walk
       spawned_ways_q <= '0;
     end else if (row_pop) begin
       spawned_ways_q <= '0;
-    end else if (spawn_load) begin
+    end else if (row_load) begin
       spawned_ways_q <= spawned_ways_q | pick_way;
     end
   end
@@ -176,7 +253,9 @@ module cha_sf_walk
   end
 
   always_ff @(posedge clk) begin
-    if (spawn_load) begin
+    if (handoff_load) begin
+      spawn_q <= handoff_head;
+    end else if (row_load) begin
       spawn_q.line   <= {head_row.tag[pick_index], head_row.set, instance_id_i};
       spawn_q.region <= head_row.owner[pick_index];
     end
@@ -230,6 +309,7 @@ module cha_sf_walk
     end
   end
 
-  assign walk_rcm_done_o = done_q;
+  // A region is done once its pass and every hand-off it made have ended
+  assign walk_rcm_done_o = done_q & handoff_idle & ~owed_q & ~handoff_push_region;
 
 endmodule

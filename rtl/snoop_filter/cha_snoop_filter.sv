@@ -13,6 +13,8 @@ module cha_snoop_filter
   output logic                              sf_walk_rd_ready_o,
   output logic                              sf_walk_row_valid_o,
   output cha_walk_row_t                     sf_walk_row_o,
+  output logic                              sf_walk_own_valid_c6_o,
+  output cha_spawn_t                        sf_walk_own_c6_o,
   output logic                              sf_trk_dec_valid_c6_o,
   output cha_decision_t                     sf_trk_dec_c6_o,
   output logic                              sf_trk_vic_valid_c6_o,
@@ -395,7 +397,18 @@ module cha_snoop_filter
     end
   end
 
-  // Cycle 6: registered decision, victim and walk row
+  // Hand a line that a region request leaves owned by that region to the walk
+  // The walk keeps it only for a quiescing region whose pass has started, and recalls it
+  // behind the request that won it.
+  logic        own_handoff;
+  cha_region_t requester;
+
+  assign requester = c5_lkp_q.port[REGION_W-1:0];
+  assign own_handoff = c5_lkp_valid && update_entry && new_owner_valid
+      && (c5_lkp_q.kind != LKP_WALK) && (c5_lkp_q.port != cha_port_t'(HOST_PORT))
+      && (new_owner == requester);
+
+  // Cycle 6: registered decision, victim, hand-off and walk row
   cha_walk_row_t walk_row;
 
   always_comb begin
@@ -409,13 +422,15 @@ module cha_snoop_filter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sf_trk_dec_valid_c6_o <= 1'b0;
-      sf_trk_vic_valid_c6_o <= 1'b0;
-      sf_walk_row_valid_o   <= 1'b0;
+      sf_trk_dec_valid_c6_o  <= 1'b0;
+      sf_trk_vic_valid_c6_o  <= 1'b0;
+      sf_walk_row_valid_o    <= 1'b0;
+      sf_walk_own_valid_c6_o <= 1'b0;
     end else begin
-      sf_trk_dec_valid_c6_o <= c5_lkp_valid;
-      sf_trk_vic_valid_c6_o <= victim_valid;
-      sf_walk_row_valid_o   <= c5_walk_valid;
+      sf_trk_dec_valid_c6_o  <= c5_lkp_valid;
+      sf_trk_vic_valid_c6_o  <= victim_valid;
+      sf_walk_row_valid_o    <= c5_walk_valid;
+      sf_walk_own_valid_c6_o <= own_handoff;
     end
   end
 
@@ -440,6 +455,15 @@ module cha_snoop_filter
       sf_walk_row_o <= '0;
     end else if (c5_walk_valid) begin
       sf_walk_row_o <= walk_row;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_walk_own_c6_o <= '0;
+    end else if (own_handoff) begin
+      sf_walk_own_c6_o.line   <= c5_lkp_q.line;
+      sf_walk_own_c6_o.region <= requester;
     end
   end
 

@@ -134,6 +134,7 @@ module cha_top
   logic              [NUM_REGIONS-1:0]         rcm_fail_pulse;
   logic              [NUM_REGIONS-1:0]         rcm_walk_join;
   logic              [NUM_REGIONS-1:0]         rcm_walk_scrub;
+  logic              [NUM_REGIONS-1:0]         rcm_walk_handoff;
   logic              [NUM_REGIONS-1:0]         rcm_reg_quiesce_done;
   logic              [NUM_REGIONS-1:0]         rcm_reg_failed;
   logic              [NUM_REGIONS-1:0]         reg_rcm_quiesce;
@@ -210,6 +211,8 @@ module cha_top
   logic              sf_walk_rd_ready;
   logic              sf_walk_row_valid;
   cha_walk_row_t     sf_walk_row;
+  logic              sf_walk_own_valid_c6;
+  cha_spawn_t        sf_walk_own_c6;
   logic              sf_init_done;
   logic [NUM_REGIONS-1:0]               walk_rcm_done;
 
@@ -358,6 +361,8 @@ module cha_top
     .sf_walk_rd_ready_o       (sf_walk_rd_ready),
     .sf_walk_row_valid_o      (sf_walk_row_valid),
     .sf_walk_row_o            (sf_walk_row),
+    .sf_walk_own_valid_c6_o   (sf_walk_own_valid_c6),
+    .sf_walk_own_c6_o         (sf_walk_own_c6),
     .sf_trk_dec_valid_c6_o    (sf_trk_dec_valid_c6),
     .sf_trk_dec_c6_o          (sf_trk_dec_c6),
     .sf_trk_vic_valid_c6_o    (sf_trk_vic_valid_c6),
@@ -512,6 +517,7 @@ module cha_top
     .rcm_fail_pulse_o        (rcm_fail_pulse),
     .rcm_walk_join_o         (rcm_walk_join),
     .rcm_walk_scrub_o        (rcm_walk_scrub),
+    .rcm_walk_handoff_o      (rcm_walk_handoff),
     .rcm_reg_quiesce_done_o  (rcm_reg_quiesce_done),
     .rcm_reg_failed_o        (rcm_reg_failed)
   );
@@ -522,12 +528,15 @@ module cha_top
     .instance_id_i           (instance_id_i),
     .rcm_walk_join_i         (rcm_walk_join),
     .rcm_walk_scrub_i        (rcm_walk_scrub),
+    .rcm_walk_handoff_i      (rcm_walk_handoff),
     .reg_walk_limit_i        (reg_walk_limit),
     .walk_sf_rd_valid_o      (walk_sf_rd_valid),
     .walk_sf_rd_set_o        (walk_sf_rd_set),
     .sf_walk_rd_ready_i      (sf_walk_rd_ready),
     .sf_walk_row_valid_i     (sf_walk_row_valid),
     .sf_walk_row_i           (sf_walk_row),
+    .sf_walk_own_valid_c6_i  (sf_walk_own_valid_c6),
+    .sf_walk_own_c6_i        (sf_walk_own_c6),
     .walk_trk_spawn_valid_o  (walk_trk_spawn_valid),
     .walk_trk_spawn_o        (walk_trk_spawn),
     .trk_walk_spawn_ready_i  (trk_walk_spawn_ready),

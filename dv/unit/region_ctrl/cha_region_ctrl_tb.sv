@@ -34,6 +34,7 @@ module cha_region_ctrl_tb;
   logic              [ NUM_REGIONS-1:0]      rcm_fail_pulse;
   logic              [ NUM_REGIONS-1:0]      rcm_walk_join;
   logic              [ NUM_REGIONS-1:0]      rcm_walk_scrub;
+  logic              [ NUM_REGIONS-1:0]      rcm_walk_handoff;
   logic              [ NUM_REGIONS-1:0]      rcm_reg_quiesce_done;
   logic              [ NUM_REGIONS-1:0]      rcm_reg_failed;
 
@@ -44,6 +45,8 @@ module cha_region_ctrl_tb;
   logic                                      sf_walk_rd_ready;
   logic                                      sf_walk_row_valid;
   cha_walk_row_t                             sf_walk_row;
+  logic                                      sf_walk_own_valid;
+  cha_spawn_t                                sf_walk_own;
   logic                                      walk_trk_spawn_valid;
   cha_spawn_t                                walk_trk_spawn;
   logic                                      trk_walk_spawn_ready;
@@ -69,6 +72,7 @@ module cha_region_ctrl_tb;
       .rcm_fail_pulse_o      (rcm_fail_pulse),
       .rcm_walk_join_o       (rcm_walk_join),
       .rcm_walk_scrub_o      (rcm_walk_scrub),
+      .rcm_walk_handoff_o    (rcm_walk_handoff),
       .rcm_reg_quiesce_done_o(rcm_reg_quiesce_done),
       .rcm_reg_failed_o      (rcm_reg_failed)
   );
@@ -79,12 +83,15 @@ module cha_region_ctrl_tb;
       .instance_id_i         (INSTANCE),
       .rcm_walk_join_i       (rcm_walk_join),
       .rcm_walk_scrub_i      (rcm_walk_scrub),
+      .rcm_walk_handoff_i    (rcm_walk_handoff),
       .reg_walk_limit_i      (reg_walk_limit),
       .walk_sf_rd_valid_o    (walk_sf_rd_valid),
       .walk_sf_rd_set_o      (walk_sf_rd_set),
       .sf_walk_rd_ready_i    (sf_walk_rd_ready),
       .sf_walk_row_valid_i   (sf_walk_row_valid),
       .sf_walk_row_i         (sf_walk_row),
+      .sf_walk_own_valid_c6_i(sf_walk_own_valid),
+      .sf_walk_own_c6_i      (sf_walk_own),
       .walk_trk_spawn_valid_o(walk_trk_spawn_valid),
       .walk_trk_spawn_o      (walk_trk_spawn),
       .trk_walk_spawn_ready_i(trk_walk_spawn_ready),
@@ -162,6 +169,7 @@ module cha_region_ctrl_tb;
   int        quiesce_done_pulses[NUM_REGIONS];
   int        failed_pulses      [NUM_REGIONS];
   int        reads_total;
+  cha_line_t spawned_lines[$];
 
   function automatic void finish_walk_txn(cha_spawn_t spawn);
     cha_set_t set;
@@ -183,6 +191,7 @@ module cha_region_ctrl_tb;
         walk_txn_t txn;
         check(walk_trk_spawn.line[INSTANCE_W-1:0] == INSTANCE, "spawned line carries the instance");
         txn.spawn   = walk_trk_spawn;
+        spawned_lines.push_back(walk_trk_spawn.line);
         txn.ends_at = cycle + 5 + $urandom_range(30);
         in_flight.push_back(txn);
         spawns++;
@@ -336,29 +345,118 @@ module cha_region_ctrl_tb;
     reg_walk_limit = WALK_LIMIT_W'(WALK_MAX);
   endtask
 
-  // A read-own after the walk passed its set forces a second pass
+  // A read-own decided by a region: the filter takes the line and hands it to the walk
+  task automatic read_own(int region, int set, cha_tag_t tag);
+    owner_of[set][0] = region;
+    tag_of[set][0] = tag;
+    sf_walk_own.line = {tag, cha_set_t'(set), INSTANCE};
+    sf_walk_own.region = cha_region_t'(region);
+    sf_walk_own_valid = 1'b1;
+    step(1);
+    sf_walk_own_valid = 1'b0;
+  endtask
+
+  function automatic int spawn_count(cha_line_t line);
+    int count;
+    count = 0;
+    foreach (spawned_lines[i]) if (spawned_lines[i] == line) count++;
+    return count;
+  endfunction
+
+  // Read-owns after the walk passed their sets are recalled one by one, in a single pass
   task automatic test_late_read_own();
     int late_set;
     int reads_start;
-    $display("region: read-own behind the walk");
+    cha_line_t early_line;
+    cha_line_t late_line;
+    cha_line_t after_line;
+    cha_line_t active_line;
+    $display("region: read-owns behind the walk");
     enable(0);
+    enable(1);
     fill_filter(0, 50);
     reads_start = reads_total;
+
+    // A read-own of a region that has not joined is not handed off
+    read_own(0, 1, cha_tag_t'(777));
+    early_line = {cha_tag_t'(777), cha_set_t'(1), INSTANCE};
+    step(5);
+    check(spawn_count(early_line) == 0, "no hand-off before the quiesce");
+    owner_of[1][0] = -1;
+
     command(reg_rcm_quiesce, 0);
+    step(2);
+    check(rcm_walk_handoff[0], "hand-offs taken once the walk joined");
+    check(!rcm_walk_handoff[1], "no hand-offs for an active region");
     while (reads_total < reads_start + SF_SETS / 2) step(1);
-    // A request arrives, then its read-own takes a line in a set already walked
+
+    // The region's read-own takes a line in a set already walked
     ing_rcm_idle[0] = 1'b0;
     trk_rcm_busy[0] = 1'b1;
     step(3);
     ing_rcm_idle[0] = 1'b1;
     late_set = int'(walk_sf_rd_set) - ((SF_SETS > 8) ? 4 : 2);
     if (late_set < 0) late_set += SF_SETS;
-    owner_of[late_set][0] = 0;
-    tag_of[late_set][0]   = cha_tag_t'(12345);
+    read_own(0, late_set, cha_tag_t'(12345));
+    late_line = {cha_tag_t'(12345), cha_set_t'(late_set), INSTANCE};
+
+    // A read-own of another, active region in the same cycle window is ignored
+    read_own(1, (late_set + 1) % SF_SETS, cha_tag_t'(999));
+    active_line = {cha_tag_t'(999), cha_set_t'((late_set + 1) % SF_SETS), INSTANCE};
     step(5);
     trk_rcm_busy[0] = 1'b0;
-    wait_state(0, REGION_ISOLATED, 40 * SF_SETS, "late read-own");
-    check(lines_owned(0) == 0, "late read-own line recalled before isolation");
+
+    // The pass ends while the region still has a request, whose read-own comes after it
+    while (!walk_rcm_done[0] && reads_total < reads_start + 4 * SF_SETS) step(1);
+    trk_rcm_busy[0] = 1'b1;
+    step(20);
+    read_own(0, 3, cha_tag_t'(4242));
+    after_line = {cha_tag_t'(4242), cha_set_t'(3), INSTANCE};
+    step(1);
+    check(!walk_rcm_done[0], "a hand-off after the pass clears done");
+    trk_rcm_busy[0] = 1'b0;
+
+    wait_state(0, REGION_ISOLATED, 40 * SF_SETS, "late read-owns");
+    check(lines_owned(0) == 0, "late read-own lines recalled before isolation");
+    check(spawn_count(late_line) >= 1, "the line behind the walk is spawned");
+    check(spawn_count(after_line) == 1, "the line won after the pass is spawned once");
+    check(spawn_count(active_line) == 0, "an active region's read-own is not spawned");
+    check(in_flight.size() == 0, "hand-off transactions ended before isolation");
+    check(reads_total - reads_start == SF_SETS, $sformatf(
+          "one pass of %0d set reads, %0d seen", SF_SETS, reads_total - reads_start));
+    check(!rcm_walk_handoff[0], "no hand-offs once isolated");
+    owner_of[(late_set+1)%SF_SETS][0] = -1;
+    command(reg_rcm_quiesce, 1);
+    wait_state(1, REGION_ISOLATED, 20 * SF_SETS, "second region");
+  endtask
+
+  // Hand-offs queued when the region fails are spawned, and the scrub waits for them
+  task automatic test_handoff_then_fail();
+    int done_before;
+    $display("region: hand-offs queued at a failure");
+    enable(0);
+    fill_filter(0, 20);
+    trk_walk_spawn_ready = 1'b0;
+    command(reg_rcm_quiesce, 0);
+    step(2);
+    for (int credit = 0; credit < REGION_CREDITS; credit++) begin
+      read_own(0, (5 * credit + 2) % SF_SETS, cha_tag_t'(5000 + credit));
+    end
+    snp_rcm_expire[0] = 1'b1;
+    step(1);
+    snp_rcm_expire[0] = 1'b0;
+    check(rcm_state[0] == REGION_FAILED, "quiescing region fails with hand-offs queued");
+    step(10);
+    trk_walk_spawn_ready = 1'b1;
+    done_before = quiesce_done_pulses[0];
+    while (quiesce_done_pulses[0] == done_before && cycle < MAX_CYCLES) step(1);
+    for (int credit = 0; credit < REGION_CREDITS; credit++) begin
+      check(spawn_count({cha_tag_t'(5000 + credit), cha_set_t'((5 * credit + 2) % SF_SETS), INSTANCE})
+            >= 1, "queued hand-off spawned before the scrub ends");
+    end
+    check(lines_owned(0) == 0, "scrub and hand-offs leave no line of the failed region");
+    check(in_flight.size() == 0, "every walk transaction ended at scrub done");
+    step(2);
   endtask
 
   // Timeout in active and while quiescing, scrub, re-enable
@@ -427,6 +525,8 @@ module cha_region_ctrl_tb;
     sf_walk_rd_ready = 1'b1;
     sf_walk_row_valid = 1'b0;
     sf_walk_row = '0;
+    sf_walk_own_valid = 1'b0;
+    sf_walk_own = '0;
     trk_walk_spawn_ready = 1'b1;
     trk_walk_spawn_done = 1'b0;
     random_ready = 1'b0;
@@ -454,6 +554,7 @@ module cha_region_ctrl_tb;
     test_quiesce();
     test_overlap();
     test_late_read_own();
+    test_handoff_then_fail();
     test_failure();
     test_epoch_wrap();
 

@@ -58,6 +58,8 @@ module cha_snoop_filter_tb;
   logic                              sf_walk_rd_ready;
   logic                              sf_walk_row_valid;
   cha_walk_row_t                     sf_walk_row;
+  logic                              sf_walk_own_valid_c6;
+  cha_spawn_t                        sf_walk_own_c6;
   logic                              sf_trk_dec_valid_c6;
   cha_decision_t                     sf_trk_dec_c6;
   logic                              sf_trk_vic_valid_c6;
@@ -80,6 +82,8 @@ module cha_snoop_filter_tb;
       .sf_walk_rd_ready_o       (sf_walk_rd_ready),
       .sf_walk_row_valid_o      (sf_walk_row_valid),
       .sf_walk_row_o            (sf_walk_row),
+      .sf_walk_own_valid_c6_o   (sf_walk_own_valid_c6),
+      .sf_walk_own_c6_o         (sf_walk_own_c6),
       .sf_trk_dec_valid_c6_o    (sf_trk_dec_valid_c6),
       .sf_trk_dec_c6_o          (sf_trk_dec_c6),
       .sf_trk_vic_valid_c6_o    (sf_trk_vic_valid_c6),
@@ -112,6 +116,8 @@ module cha_snoop_filter_tb;
   bit              exp_wake_valid;
   cha_trk_t        exp_wake_trk;
   bit              exp_walk_valid;
+  bit              exp_own_valid;
+  cha_spawn_t      exp_own;
   cha_walk_row_t   exp_walk_row;
   bit              row_check_valid;
   cha_set_t        row_check_set;
@@ -136,6 +142,7 @@ module cha_snoop_filter_tb;
   int unsigned     count_victim;
   int unsigned     count_wake;
   int unsigned     count_walk_rows;
+  int unsigned     count_handoffs;
   int unsigned     count_row_checks;
   int unsigned     count_poison;
   int unsigned     count_cancel;
@@ -426,6 +433,14 @@ module cha_snoop_filter_tb;
       vic.owner = row.way[alloc_way].owner;
       vic.host_present = row.way[alloc_way].host_present;
     end
+    // A region request that leaves its region owning the line is handed to the walk
+    if ((hit || need_alloc) && next.owner_valid && item.lkp.kind != LKP_WALK
+        && item.lkp.port != cha_port_t'(HOST_PORT)
+        && region_port(next.owner) == item.lkp.port) begin
+      exp_own_valid = 1;
+      exp_own.line = item.lkp.line;
+      exp_own.region = next.owner;
+    end
     if (hit) begin
       row.way[hit_way] = next;
       if (touch) row.plru = plru_touch(row.plru, hit_way);
@@ -461,6 +476,13 @@ module cha_snoop_filter_tb;
     end else if (exp_wake_valid && sf_trk_wake_trk_q !== exp_wake_trk) begin
       fail($sformatf("woke tracker %0d, expected %0d", sf_trk_wake_trk_q, exp_wake_trk));
     end
+    if (sf_walk_own_valid_c6 !== exp_own_valid) begin
+      fail($sformatf("hand-off valid %0b, expected %0b", sf_walk_own_valid_c6, exp_own_valid));
+    end else if (exp_own_valid) begin
+      count_handoffs++;
+      if (sf_walk_own_c6 !== exp_own)
+        fail($sformatf("hand-off %p, expected %p", sf_walk_own_c6, exp_own));
+    end
     if (sf_walk_row_valid !== exp_walk_valid) begin
       fail($sformatf("walk row valid %0b, expected %0b", sf_walk_row_valid, exp_walk_valid));
     end else if (exp_walk_valid) begin
@@ -484,6 +506,7 @@ module cha_snoop_filter_tb;
 
     exp_dec_valid = 0;
     exp_vic_valid = 0;
+    exp_own_valid = 0;
     exp_walk_valid = 0;
     row_check_valid = 0;
     vic_valid = 0;
@@ -851,6 +874,7 @@ module cha_snoop_filter_tb;
     offered_trk = 0;
     exp_dec_valid = 0;
     exp_vic_valid = 0;
+    exp_own_valid = 0;
     exp_wake_valid = 0;
     exp_walk_valid = 0;
     row_check_valid = 0;
@@ -929,16 +953,16 @@ module cha_snoop_filter_tb;
              decisions, count_victim, count_park, count_replay, count_wait, count_wake);
     $display("same set one behind %0d, two behind %0d, forwarded victim hits %0d",
              count_one_behind, count_two_behind, count_forward_victim);
-    $display("poisoned %0d, cancelled %0d, walk rows %0d, row checks %0d", count_poison,
-             count_cancel, count_walk_rows, count_row_checks);
+    $display("poisoned %0d, cancelled %0d, walk rows %0d, row checks %0d, hand-offs %0d",
+             count_poison, count_cancel, count_walk_rows, count_row_checks, count_handoffs);
     if (count_victim == 0 || count_park == 0 || count_wait == 0 || count_wake == 0
-        || count_walk_rows == 0 || count_poison == 0 || count_one_behind == 0
+        || count_walk_rows == 0 || count_handoffs == 0 || count_poison == 0 || count_one_behind == 0
         || count_two_behind == 0 || count_cancel == 0 || count_forward_victim == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) begin
       $display("TEST cha_snoop_filter_tb PASSED (%0d checks)",
-               decisions + count_row_checks + count_walk_rows);
+               decisions + count_row_checks + count_walk_rows + count_handoffs);
     end else begin
       $error("TEST cha_snoop_filter_tb FAILED (%0d errors)", errors);
     end
