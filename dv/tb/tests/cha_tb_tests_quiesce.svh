@@ -105,14 +105,15 @@
     flush_and_compare();
   endtask
 
-  // Fill region 0 with dirty lines spread evenly over the filter sets
-  task automatic fill_region(int unsigned r, longint unsigned base_index, int unsigned count);
+  // Fill a region with lines spread evenly over the filter sets, dirty or clean
+  task automatic fill_region(int unsigned r, longint unsigned base_index, int unsigned count,
+                             bit dirty = 1);
     for (int i = 0; i < count && error_count == 0; i++) begin
       region_do(r, OP_READ_OWN, line_at(base_index + i));
       while (region[r].req_q.size() > 4) tick();
     end
     wait_idle("region fill", 100000);
-    for (int i = 0; i < count; i++) void'(region[r].store(line_at(base_index + i)));
+    if (dirty) for (int i = 0; i < count; i++) void'(region[r].store(line_at(base_index + i)));
   endtask
 
   // Quiesce region r and return the cycles from the CMD write to the quiesce-done bit
@@ -137,26 +138,112 @@
     u_apb.write(12'h024, 32'h0);
   endtask
 
-  // A region owning 2,048 dirty lines drains within 6,000 cycles
-  task automatic test_drain();
+  // A region owning 2,048 lines drains within 6,000 cycles, dirty or clean
+  task automatic test_drain(bit dirty);
     localparam int unsigned LINES = 2048;
     localparam longint unsigned TARGET = 6000;
     longint unsigned cycles;
+    string kind;
+    kind = dirty ? "dirty" : "clean";
     start();
     quiet_knobs();
     enable_region(0);
-    note("region 0 takes 2,048 lines, four in every filter set, and dirties them all");
-    fill_region(0, 'h10000, LINES);
+    note($sformatf("region 0 takes 2,048 lines, four in every filter set, all %s", kind));
+    fill_region(0, 'h10000, LINES, dirty);
     note($sformatf("region 0 holds %0d lines", region[0].held_lines()));
     quiesce_and_time(0, cycles);
-    measure("drain_2048_lines", real'(cycles), "cycles", "within 6,000 cycles");
-    if (cycles > TARGET) fail($sformatf("2,048 owned lines drained in %0d cycles", cycles));
+    measure(dirty ? "drain_2048_lines" : "drain_2048_clean_lines", real'(cycles), "cycles",
+            "within 6,000 cycles");
+    if (cycles > TARGET) fail($sformatf("2,048 %s lines drained in %0d cycles", kind, cycles));
     if (region[0].held_lines() != 0)
       fail($sformatf("region 0 still holds %0d lines after the drain", region[0].held_lines()));
     flush_and_compare();
   endtask
 
-  // Throughput workload of one region: read-own and writeback alternating, on its own lines
+  // A quiescing region spends every held credit on a read-own to a set the walk has passed,
+  // one at a time over the drain, each once the line of the one before has been recalled.
+  // Each line is recalled behind its read-own, so the region owns nothing at isolation and
+  // the drain stays within its target.
+  task automatic test_quiesce_read_own_behind_walk();
+    localparam int unsigned LINES = 2048;
+    localparam longint unsigned TARGET = 6000;
+    localparam int unsigned SPACING = 220;
+    cha_line_t late[$];
+    bit stored[$];
+    longint unsigned started;
+    longint unsigned cycles;
+    int unsigned waited;
+    int unsigned recalled;
+    int unsigned set;
+    start();
+    quiet_knobs();
+    enable_region(0);
+    note("region 0 takes 2,048 lines, four in every filter set, and dirties them all");
+    fill_region(0, 'h10000, LINES);
+
+    note($sformatf("quiesce region 0; every %0d recalls it spends a credit behind the walk",
+                   SPACING));
+    u_apb.write(12'h024, 32'h1);
+    tick(3);
+    @(negedge clk);
+    u_apb.write(u_apb.region_reg(0, 12'h004), 32'h1);
+    started = cycle - 1;
+    waited  = 0;
+    while (irq !== 1'b1 && waited < 60000 && error_count == 0) begin
+      // Recalls arrive in set order, four lines a set, so a set well below a quarter of the
+      // recall count has been read by the walk
+      recalled = region[0].snoops_seen.size();
+      if (late.size() < REGION_CREDITS && recalled >= SPACING * (late.size() + 1)
+          && (late.size() == 0 || region[0].snoops_seen.exists(late[$]))) begin
+        set = (recalled / 4 - 8) % SF_SETS;
+        late.push_back(line_at('h40000 + SF_SETS * late.size() + set));
+        stored.push_back(0);
+        note($sformatf("read-own %0d of line 0x%0h in set %0d after %0d recalls", late.size(),
+                       late[$], set, recalled));
+        region_do(0, OP_READ_OWN, late[$]);
+      end
+      foreach (late[i]) begin
+        if (!stored[i] && region[0].state_of(late[i]) == OWN_CLEAN) begin
+          void'(region[0].store(late[i]));
+          stored[i] = 1;
+        end
+      end
+      tick();
+      waited++;
+    end
+    cycles = cycle - started;
+    if (irq !== 1'b1) fail("region 0 not isolated after its late read-owns");
+    u_monitor.set_region_active(0, 0);
+    u_apb.write(12'h020, 32'h1);
+    u_apb.write(12'h024, 32'h0);
+    if (late.size() != REGION_CREDITS)
+      fail($sformatf("only %0d of %0d late read-owns were sent", late.size(), REGION_CREDITS));
+    foreach (stored[i])
+      if (!stored[i]) fail($sformatf("late line 0x%0h was never granted and dirtied", late[i]));
+    measure("drain_2048_lines_late_read_owns", real'(cycles), "cycles", "within 6,000 cycles");
+    if (cycles > TARGET)
+      fail($sformatf("drain with %0d late read-owns took %0d cycles", late.size(), cycles));
+    if (region[0].held_lines() != 0)
+      fail($sformatf("region 0 isolated while it holds %0d lines", region[0].held_lines()));
+
+    note("the host reads back every late line");
+    foreach (late[i]) host_do(OP_READ_SHARED, late[i]);
+    wait_idle("host reads of the late lines");
+    flush_and_compare();
+  endtask
+
+  // Memory write traffic, counted for the loaded drain figures
+  longint unsigned axi_w_beats;
+  longint unsigned axi_aw_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (axi_w_valid && axi_w_ready) axi_w_beats++;
+      if (axi_aw_valid && axi_aw_ready) axi_aw_count++;
+    end
+  end
+
+  // Stress workload of one region: read-own and writeback alternating, on its own lines
   bit workload_wb_next[NUM_REGIONS];
 
   function automatic void workload_step(int unsigned r, line_list_t lines);
@@ -177,17 +264,32 @@
     end
   endfunction
 
-  // Other regions keep at least 60% of their unloaded throughput during a drain
-  task automatic test_drain_loaded();
+  // Run the other regions' workload for one cycle
+  task automatic drain_workload_tick(bit stress, line_list_t work[NUM_REGIONS]);
+    if (stress) for (int r = 1; r < NUM_REGIONS; r++) workload_step(r, work[r]);
+    tick();
+  endtask
+
+  // Drain region 0 while the other regions run the test plan's workload. Throughput of the
+  // other regions is measured with the same workload unloaded and during the drain. The
+  // stress workload alternates read-own and writeback, and its drain is reported against the
+  // memory write bandwidth bound rather than the drain target.
+  task automatic test_drain_loaded(bit stress);
     localparam int unsigned LINES = 2048;
     localparam int unsigned WORK_LINES = 128;
     localparam int unsigned UNLOADED_CYCLES = 6000;
+    localparam longint unsigned DRAIN_TARGET = 6000;
     localparam real TARGET = 0.60;
     line_list_t work[NUM_REGIONS];
     longint unsigned done_before[NUM_REGIONS];
     real unloaded[NUM_REGIONS];
     real loaded[NUM_REGIONS];
     real ratio;
+    real w_unloaded;
+    real w_loaded;
+    real w_bound;
+    longint unsigned w_before;
+    longint unsigned aw_before;
     longint unsigned started;
     longint unsigned drain_cycles;
     int unsigned waited;
@@ -198,19 +300,26 @@
     fill_region(0, 'h10000, LINES);
     for (int r = 1; r < NUM_REGIONS; r++)
       for (int i = 0; i < WORK_LINES; i++) work[r].push_back(line_at('h20000 + 'h1000 * r + i));
+    if (!stress) begin
+      for (int r = 1; r < NUM_REGIONS; r++) begin
+        region[r].pool = work[r];
+        region[r].issue_pct = 100;
+        region[r].random_on = 1;
+      end
+    end
 
-    note("unloaded: regions 1 to 3 run their workload for 6,000 cycles");
-    for (int i = 0; i < 500; i++) begin
-      for (int r = 1; r < NUM_REGIONS; r++) workload_step(r, work[r]);
-      tick();
-    end
+    note($sformatf("unloaded: regions 1 to 3 run the %s workload for 6,000 cycles",
+                   stress ? "stress" : "mixed"));
+    for (int i = 0; i < 500; i++) drain_workload_tick(stress, work);
     for (int r = 1; r < NUM_REGIONS; r++) done_before[r] = region[r].completed;
-    for (int i = 0; i < UNLOADED_CYCLES; i++) begin
-      for (int r = 1; r < NUM_REGIONS; r++) workload_step(r, work[r]);
-      tick();
-    end
+    w_before  = axi_w_beats;
+    aw_before = axi_aw_count;
+    for (int i = 0; i < UNLOADED_CYCLES; i++) drain_workload_tick(stress, work);
     for (int r = 1; r < NUM_REGIONS; r++)
       unloaded[r] = 1000.0 * real'(region[r].completed - done_before[r]) / real'(UNLOADED_CYCLES);
+    w_unloaded = real'(axi_w_beats - w_before) / real'(UNLOADED_CYCLES);
+    note($sformatf("unloaded: %0.3f W beats and %0.3f AW a cycle", w_unloaded,
+                   real'(axi_aw_count - aw_before) / real'(UNLOADED_CYCLES)));
 
     note("loaded: the same workload while region 0 drains");
     u_apb.write(12'h024, 32'h1);
@@ -218,20 +327,34 @@
     for (int r = 1; r < NUM_REGIONS; r++) done_before[r] = region[r].completed;
     @(negedge clk);
     u_apb.write(u_apb.region_reg(0, 12'h004), 32'h1);
-    started = cycle - 1;
-    waited  = 0;
+    started   = cycle - 1;
+    w_before  = axi_w_beats;
+    aw_before = axi_aw_count;
+    waited    = 0;
     while (irq !== 1'b1 && waited < 60000 && error_count == 0) begin
-      for (int r = 1; r < NUM_REGIONS; r++) workload_step(r, work[r]);
-      tick();
+      drain_workload_tick(stress, work);
       waited++;
     end
     drain_cycles = cycle - started;
     if (irq !== 1'b1) fail("region 0 not isolated during the loaded drain");
+    w_loaded = real'(axi_w_beats - w_before) / real'(drain_cycles);
+    note($sformatf("during the drain: %0d W beats and %0d AW, %0.3f W beats a cycle",
+                   axi_w_beats - w_before, axi_aw_count - aw_before, w_loaded));
     u_monitor.set_region_active(0, 0);
     u_apb.write(12'h020, 32'h1);
     u_apb.write(12'h024, 32'h0);
-    // The drain target is measured unloaded by the drain test; here the figure is reported only
-    measure("drain_2048_lines_loaded", real'(drain_cycles), "cycles", "information only");
+
+    // The drain's 4,096 beats and 60% of the others' own writes share one W beat a cycle
+    w_bound = 2.0 * LINES / (1.0 - TARGET * w_unloaded);
+    measure("drain_w_bandwidth_bound", w_bound, "cycles", "lower bound from one W beat a cycle");
+    if (stress) begin
+      measure("drain_2048_lines_loaded_stress", real'(drain_cycles), "cycles",
+              $sformatf("reported against the W bandwidth bound of %0.0f cycles", w_bound));
+    end else begin
+      measure("drain_2048_lines_loaded", real'(drain_cycles), "cycles", "within 6,000 cycles");
+      if (drain_cycles > DRAIN_TARGET)
+        fail($sformatf("the loaded drain took %0d cycles", drain_cycles));
+    end
     for (int r = 1; r < NUM_REGIONS; r++) begin
       loaded[r] = 1000.0 * real'(region[r].completed - done_before[r]) / real'(drain_cycles);
       ratio = (unloaded[r] > 0.0) ? loaded[r] / unloaded[r] : 0.0;
