@@ -318,6 +318,12 @@ Second review cases
    * - A read-own from a quiescing region to a set the walk has passed is recalled before isolation
      - ``quiesce_credit_behind_walk``
      - listed
+   * - Every held credit of a quiescing region spent on a read-own behind the walk, each after the line before was recalled, costs no extra pass
+     - ``quiesce_read_own_behind_walk``
+     - listed
+   * - A read-own behind the walk while the walk's recall of another line is held, at the formal and the product sizes
+     - ``case_quiesce_read_own_late``
+     - listed
    * - A response held by a quiescing region delays isolation; responses queued for a failed region are discarded and never reach the reloaded accelerator
      - ``reload_stale_response``
      - listed
