@@ -1190,9 +1190,19 @@ Quiesce
 
 After the quiesce command, the home keeps taking the requests that the region
 sends with credits it still holds (at most ``REGION_CREDITS``) and answers them.
-It walks all 512 filter sets and recalls every line the region owns, and the
-region must keep answering recalls, acknowledging data and accepting
-completions until it is isolated.
+Once none of the region's requests is left in the home, it walks all 512 filter
+sets once and recalls every line the region owns. The region must keep answering
+recalls, acknowledging data and accepting completions until it is isolated.
+
+A read-own that the region sends after the walk has started is answered as
+usual, and the home then recalls its line. The recall is sent only after the
+region's completion acknowledge of that read-own has been taken, and only if the
+region still owns the line at that point. If another requester's request to the
+line was queued behind the read-own, that request recalls the line first and no
+second recall is sent. The same holds for a read-own to a set the walk has not
+reached yet, so such a line may see the walk's recall and no other. The walk
+does not start a second pass for these lines, so each read-own adds at most one
+recall round trip to the drain.
 
 The region becomes isolated only when all of the following hold:
 
@@ -1202,12 +1212,14 @@ The region becomes isolated only when all of the following hold:
   transaction the walk spawned has ended.
 * No victim slot names the region.
 * No transaction waits on a message to or from the region.
-* Every line the region gained by a read-own during the quiesce has been recalled,
-  including a read-own to a set the walk had already passed.
+* Every line the region gained by a read-own after the walk started has been
+  recalled as described above, or taken by another requester.
 * Its outbound response, data and snoop queues are empty.
 
 The region therefore owns no line when it is isolated, and no message for it is
-left queued. Its timer runs on every wait during the quiesce, including queued
+left queued. A region that fails while such recalls are pending has its lines
+scrubbed as for any failure, and the pending recalls act as scrubs of their
+lines. Its timer runs on every wait during the quiesce, including queued
 outbound messages that it does not accept, so a region that stops working while
 quiescing fails instead of being isolated. In the cycle it is isolated, its gate
 closes and ``IRQ_STATUS`` sets its quiesce-done bit.
@@ -1535,10 +1547,10 @@ latency that accepts one address and one data beat per cycle on each channel.
      - An unconflicted read miss to an idle home. Cycles from the cycle the request is taken at the port to the cycle AR is valid.
    * - Drain
      - 2,048 owned lines within 6,000 cycles
-     - A region owns 2,048 dirty lines and answers each recall within 16 cycles. Cycles from the ``CMD`` quiesce write to the quiesce-done status bit.
-   * - Other regions during a drain
-     - at least 60% of unloaded throughput
-     - Each other region issues read-own and writeback to its own lines at the full rate its credits allow. Completed requests per 1,000 cycles are counted without a drain and during the drain of the previous row, and their ratio is reported per region.
+     - A region owns 2,048 lines, dirty in one run and clean in another, and answers each recall within 16 cycles while the other regions are idle. Cycles from the ``CMD`` quiesce write to the quiesce-done status bit.
+   * - Drain under load
+     - 2,048 owned dirty lines within 6,000 cycles, and other regions at least 60% of unloaded throughput, in the same run
+     - The drain of the previous row while each other region runs the region mix of the random traffic on its own lines at the full rate its credits allow. Completed requests per 1,000 cycles are counted without a drain and during the drain, and their ratio is reported per region. The workload is defined in the test plan.
    * - Fence after a timeout
      - within ``TIMEOUT`` + 1,000 cycles
      - A region stops answering mid-recall while other requesters wait on it. Cycles from the start of the wait to the fence as defined under Region timeout and failure.
@@ -1548,3 +1560,18 @@ latency that accepts one address and one data beat per cycle on each channel.
 
 Each figure that a test reports is recorded in the test's log with the name of
 the test.
+
+Write bandwidth of a loaded drain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A drain of 2,048 dirty lines writes 4,096 beats to memory, and each of them also
+enters the home once on the region's data channel. The other regions' own
+writes need the same W beats and inbound data beats. If the others write ``w``
+beats per cycle when no drain runs and keep 60% of their throughput, a drain
+within 6,000 cycles needs ``(4096 + 0.6 w * 6000) / 6000 = 0.683 + 0.6 w`` W
+beats per cycle, and the same rate of inbound region data beats into the data
+buffer. The memory port and the inbound data path each carry one beat per
+cycle, so both figures can hold together only while ``w`` is at most 0.528 beats
+per cycle. With more write traffic the drain cannot end before
+``4096 / (1 - 0.6 w)`` cycles, whatever the order of the writes. ``make test``
+reports ``w`` and this bound from ``drain_loaded`` and ``drain_loaded_stress``.

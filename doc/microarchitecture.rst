@@ -174,6 +174,12 @@ lookup is waiting. It spawns one tracker transaction per owned line
 (``walk_trk_spawn_*``), which is an ordinary member of the line's wait list with
 opcode ``OP_WALK``. The tracker pulses ``trk_walk_spawn_done`` when one ends.
 
+The decision stage also reports, on ``sf_walk_own_valid_c6`` and
+``sf_walk_own_c6`` (``cha_spawn_t``), every decision that writes an entry owned
+by the region that sent the request. In practice this is every granted
+read-own. The walk keeps the report only for a region whose ``rcm_walk_handoff``
+bit is set, as described under Region control.
+
 Tracker and snoop engine
 ------------------------
 
@@ -231,3 +237,88 @@ is failed. A region's outbound queues present nothing while it is isolated or
 failed, and are emptied on failure. Idle and busy vectors from the ingress,
 tracker, snoop engine and response unit let the region controller decide when a
 quiescing region may be isolated.
+
+Quiesce and the walk
+~~~~~~~~~~~~~~~~~~~~
+
+A quiesce runs in two steps. After the command, region control waits until the
+region's ingress FIFO and stage ``c2`` are empty (``ing_rcm_idle``) and no
+tracker holds a request of the region (``trk_rcm_busy`` low). It then pulses
+``rcm_walk_join`` and sets ``rcm_walk_handoff`` for the region, which stays set
+until the region leaves the quiescing state. The walk starts the region's pass
+at the first set not yet read and ends it when it has read every set once.
+
+At the join no request of the region is undecided, so every line the region has
+won so far is in the filter RAM or the victim buffer before the walk reads its
+first set. A victim entry is recalled by its victim tracker, and a filter entry
+is found by the pass. Only the requests that the region sends after the join
+with the credits it still holds can make it an owner again. The ingress returns
+no credit while the region is quiescing and its FIFO is empty at the join, so
+there are at most ``REGION_CREDITS`` such requests per quiesce.
+
+Each of these read-owns is handed to the walk at its decision. The walk queues
+the line and its region in the hand-off FIFO (``HANDOFF_DEPTH`` entries, which is
+``NUM_REGIONS * REGION_CREDITS``, one for every credit of every region) and
+spawns an ``OP_WALK`` transaction for it, ahead of the row spawns and under the
+same in-flight limit. The spawned transaction joins the line's wait list behind
+the read-own, which is still in its tracker because it waits for memory data and
+the acknowledge. It looks up only when the read-own has ended, and it recalls
+the line only if the line is still owned by the region at that lookup, like
+every walk transaction. The pass is never repeated.
+
+The region's walk is done (``walk_rcm_done``) when its pass has ended, its
+hand-off FIFO entries have all been spawned, none is arriving in this cycle, and
+every hand-off it spawned has ended. The tracker reports the end of a walk
+transaction without naming its region, so the walk tracks hand-offs as it
+tracks the end of a pass: a region with spawned hand-offs, no queued ones and no
+pass running raises the spawn barrier, no walk transaction is spawned, and the
+region's hand-offs count as ended when no walk transaction is in flight. A
+hand-off that arrives after the region's pass has ended clears its done state
+again. Region control isolates the region when the walk is done for it, no
+tracker is busy with it, and its ingress, snoop and response queues are idle.
+
+The following cases were checked against this rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A read-own decides before the quiesce command, or after the command but before the join
+     - The join waits for its tracker to end, so its entry is in the RAM when the pass reads the set. It is not handed off.
+   * - A read-own decides in the same cycle as the walk's read of its set, or one cycle before or after
+     - The walk's row takes decisions made up to the cycle before its own decision stage, through the RAM bypass and the forwarding register. The read-own decides after the join, so it is also handed off. The line may be spawned twice, and the second transaction finds it no longer owned and does nothing.
+   * - A read-own decides after the walk has passed its set, or after the pass has ended
+     - It is handed off and recalled behind the read-own. Isolation waits for that recall.
+   * - Another request to the line is queued behind the read-own when the hand-off arrives
+     - The spawned transaction joins the wait list behind it. The other request recalls the line, and the spawned transaction finds it not owned by the region.
+   * - The read-own parks on a victim slot or waits for a slot
+     - It is not handed off until the lookup that decides it.
+   * - The region fails with hand-offs queued
+     - The hand-offs are kept and spawned. A walk transaction of a failed region writes the line to memory poisoned if the region still owns it, as the scrub does. The scrub's done state waits for them as it waits for the pass.
+   * - A second region quiesces while the first has hand-offs queued
+     - Both regions share the FIFO. Neither can hold more than ``REGION_CREDITS`` entries, so the FIFO never refuses a hand-off.
+
+A region that sends more requests than it holds credits could in principle
+exceed the FIFO bound, because the ingress takes a request whenever its FIFO has
+room. The walk's checker asserts that no hand-off ever meets a full FIFO.
+
+The drain budget
+~~~~~~~~~~~~~~~~
+
+A drain of 2,048 owned lines needs 512 set reads and 2,048 walk lookups. The walk
+takes at most every second lookup slot while others wait, and at most
+``WALK_LIMIT`` (16 after reset) walk transactions are in flight, each holding a
+general tracker. With the other regions idle, the drain therefore takes about
+2,048 times the life of one walk transaction (spawn to end) divided by the
+limit. Each read-own handed off during the quiesce adds one walk transaction and
+one recall round trip rather than a pass.
+
+With the other regions running, the walk's transactions and the others' requests
+share the general trackers, the inbound data path into the data buffer and the
+W channel. A dirty line's recall data takes one inbound beat a cycle of the
+single stream that the ingress writes into the data buffer, and two W beats. The
+walk's in-flight limit sets how much of these the drain takes. The write
+bandwidth that both loaded targets need together is given in the interface
+specification, under Write bandwidth of a loaded drain.
