@@ -1199,10 +1199,10 @@ usual, and the home then recalls its line. The recall is sent only after the
 region's completion acknowledge of that read-own has been taken, and only if the
 region still owns the line at that point. If another requester's request to the
 line was queued behind the read-own, that request recalls the line first and no
-second recall is sent. The same holds for a read-own to a set the walk has not
-reached yet, so such a line may see the walk's recall and no other. The walk
-does not start a second pass for these lines, so each read-own adds at most one
-recall round trip to the drain.
+second recall is sent. The same holds for a read-own to a set that the walk has
+not reached yet, and the region then sees one recall of the line, after its
+acknowledge. The walk does not start a second pass for these lines, so each
+read-own adds at most one recall round trip to the drain.
 
 The region becomes isolated only when all of the following hold:
 
