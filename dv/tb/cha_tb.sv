@@ -663,6 +663,7 @@ module cha_tb;
   `include "cha_tb_tests_errors.svh"
   `include "cha_tb_tests_quiesce.svh"
   `include "cha_tb_tests_failure.svh"
+  `include "cha_tb_tests_victims.svh"
   `include "cha_tb_cases.svh"
 
   // ---------------------------------------------------------------------------
@@ -698,6 +699,7 @@ module cha_tb;
       "quiesce_reenable": test_quiesce_reenable();
       "filter_overflow": test_filter_overflow();
       "mem_errors_random": test_mem_errors_random();
+      "rand_overflow": test_rand_overflow();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

@@ -28,6 +28,17 @@ module cha_tb_host
 
   int rsp_index;
   int dat_index;
+  int unsigned snp_low_run;
+  int unsigned rsp_low_run;
+  int unsigned dat_low_run;
+
+  // Random ready, forced high once it has been low for the agent's limit
+  function automatic logic next_ready(int unsigned percent, inout int unsigned low_run);
+    logic ready;
+    ready = chance(percent) || (host.ready_low_max != 0 && low_run >= host.ready_low_max);
+    low_run = ready ? 0 : low_run + 1;
+    return ready;
+  endfunction
 
   initial begin
     req_valid_o = 1'b0;
@@ -80,9 +91,9 @@ module cha_tb_host
       end
 
       // Random backpressure on every channel the host receives
-      snp_ready_o <= chance(host.snp_ready_pct);
-      rsp_out_ready_o <= chance(host.rsp_ready_pct);
-      dat_out_ready_o <= chance(host.dat_ready_pct);
+      snp_ready_o <= next_ready(host.snp_ready_pct, snp_low_run);
+      rsp_out_ready_o <= next_ready(host.rsp_ready_pct, rsp_low_run);
+      dat_out_ready_o <= next_ready(host.dat_ready_pct, dat_low_run);
     end
   end
 

@@ -27,6 +27,8 @@ class cha_tb_host_agent;
   int unsigned snp_ready_pct = 100;
   int unsigned rsp_ready_pct = 100;
   int unsigned dat_ready_pct = 100;
+  // Most consecutive cycles a ready may stay low, 0 for no limit
+  int unsigned ready_low_max = 0;
   int unsigned delay_min[NUM_KINDS];
   int unsigned delay_max[NUM_KINDS];
   bit hold[NUM_KINDS];
@@ -55,6 +57,12 @@ class cha_tb_host_agent;
   longint unsigned completed;
   longint unsigned error_answers;
 
+  // Lines held per filter set, for the monitor's capacity check. A line whose writeback
+  // is in flight is not counted, because the home untracks it at the writeback's decision.
+  int unsigned held_per_set[SF_SETS];
+  cha_set_t census_touched[$];
+  bit census_reset;
+
   function new();
     for (int k = 0; k < NUM_KINDS; k++) begin
       delay_min[k] = 0;
@@ -67,6 +75,9 @@ class cha_tb_host_agent;
   // Forget everything, as the cache does at reset
   function void reset();
     lines.delete();
+    foreach (held_per_set[set]) held_per_set[set] = 0;
+    census_touched.delete();
+    census_reset = 1;
     free_ids.delete();
     for (int i = 0; i < NUM_TXN_IDS; i++) begin
       txns[i].valid = 0;
@@ -89,6 +100,25 @@ class cha_tb_host_agent;
     entry.pending_reads_only = 0;
     entry.wb_pending = 0;
     return entry;
+  endfunction
+
+  function bit counts_as_held(line_t entry);
+    return entry.state != HOST_I && !entry.wb_pending;
+  endfunction
+
+  // Store a line's state and keep the census of held lines per set
+  function void put_line(cha_line_t line, line_t entry);
+    bit was_held;
+    bit is_held;
+    cha_set_t set;
+    was_held = lines.exists(line) && counts_as_held(lines[line]);
+    is_held = counts_as_held(entry);
+    lines[line] = entry;
+    if (was_held == is_held) return;
+    set = line[INSTANCE_W+:SET_W];
+    if (is_held) held_per_set[set]++;
+    else held_per_set[set]--;
+    census_touched.push_back(set);
   endfunction
 
   function host_state_e state_of(cha_line_t line);
@@ -155,7 +185,7 @@ class cha_tb_host_agent;
     entry.pending++;
     if (opcode == OP_WRITEBACK) entry.wb_pending = 1;
     if (opcode == OP_EVICT) entry.state = HOST_I;
-    lines[line] = entry;
+    put_line(line, entry);
     req.opcode = opcode;
     req.txn_id = TXN_ID_W'(id);
     req.addr = addr_of(line);
@@ -192,7 +222,7 @@ class cha_tb_host_agent;
     entry.data = merge_bytes(entry.data, random_line(), mask);
     for (int w = 0; w < LINE_WORDS; w++) if (&mask[8*w+:8]) entry.poison[w] = 1'b0;
     entry.state = HOST_M;
-    lines[line] = entry;
+    put_line(line, entry);
     return 1;
   endfunction
 
@@ -201,7 +231,7 @@ class cha_tb_host_agent;
     if (!txns[id].raw) begin
       entry = get_line(txns[id].line);
       if (entry.pending > 0) entry.pending--;
-      lines[txns[id].line] = entry;
+      put_line(txns[id].line, entry);
     end
     txns[id].valid = 0;
     free_ids.push_back(id);
@@ -260,7 +290,7 @@ class cha_tb_host_agent;
       push_rsp(RSP_SNP_ACK, snp.trk_id, KIND_SNOOP);
     end
     entry.state = HOST_I;
-    lines[line] = entry;
+    put_line(line, entry);
   endfunction
 
   // Completions and data requests
@@ -279,7 +309,7 @@ class cha_tb_host_agent;
       OP_CLEAN_UNIQUE: begin
         if (rsp.opcode == RSP_COMP && !rsp.error && rsp.grant == GRANT_UNIQUE) begin
           entry.state = HOST_E;
-          lines[txns[id].line] = entry;
+          put_line(txns[id].line, entry);
           push_rsp(RSP_ACK, rsp.trk_id, KIND_ACK);
         end
         complete(id);
@@ -293,7 +323,7 @@ class cha_tb_host_agent;
           entry.state = HOST_I;
         end
         entry.wb_pending = 0;
-        lines[txns[id].line] = entry;
+        put_line(txns[id].line, entry);
         complete(id);
       end
       default: complete(id);
@@ -325,7 +355,7 @@ class cha_tb_host_agent;
       entry.state = (dat.grant == GRANT_SHARED) ? HOST_S : HOST_E;
       entry.data = txns[id].data;
       entry.poison = txns[id].poison;
-      lines[txns[id].line] = entry;
+      put_line(txns[id].line, entry);
     end
     push_rsp(RSP_ACK, dat.trk_id, KIND_ACK);
     complete(id);

@@ -61,6 +61,8 @@ module cha_tb_memory
   int unsigned w_ready_pct = 100;
   int unsigned r_gap_pct = 0;
   int unsigned b_gap_pct = 0;
+  // Most consecutive cycles a ready stays low or a due beat is held back, 0 for no limit
+  int unsigned stall_max = 0;
   bit reorder = 1;
   bit interleave = 0;
   int unsigned rpoison_pct = 0;
@@ -82,6 +84,28 @@ module cha_tb_memory
   longint unsigned writes_done;
   int unsigned reads_in_flight;
   int unsigned max_reads_in_flight;
+
+  int unsigned ar_low_run;
+  int unsigned aw_low_run;
+  int unsigned w_low_run;
+  int unsigned r_gap_run;
+  int unsigned b_gap_run;
+
+  // A random stall that ends once it has lasted stall_max cycles
+  function automatic bit stall(int unsigned percent, inout int unsigned run);
+    bit stalled;
+    stalled = chance(percent) && !(stall_max != 0 && run >= stall_max);
+    run = stalled ? run + 1 : 0;
+    return stalled;
+  endfunction
+
+  // Random ready, forced high once it has been low for stall_max cycles
+  function automatic logic next_ready(int unsigned percent, inout int unsigned low_run);
+    logic ready;
+    ready = chance(percent) || (stall_max != 0 && low_run >= stall_max);
+    low_run = ready ? 0 : low_run + 1;
+    return ready;
+  endfunction
 
   bit trace;
 
@@ -245,7 +269,7 @@ module cha_tb_memory
       end
       if (r_valid_o && !r_ready_i) begin
         r_valid_o <= 1'b1;
-      end else if (!chance(r_gap_pct)) begin
+      end else if (!stall(r_gap_pct, r_gap_run)) begin
         int pick;
         int count;
         pick  = -1;
@@ -298,7 +322,7 @@ module cha_tb_memory
       // Write response in AW order after the write latency
       if (b_valid_o && !b_ready_i) begin
         b_valid_o <= 1'b1;
-      end else if (writes.size() != 0 && writes[0].due <= cycle && !chance(b_gap_pct)) begin
+      end else if (writes.size() != 0 && writes[0].due <= cycle && !stall(b_gap_pct, b_gap_run)) begin
         b_valid_o <= 1'b1;
         b_o.id <= AXI_WRITE_ID;
         b_o.resp <= writes[0].resp_error ? RESP_SLVERR : AXI_RESP_OKAY;
@@ -306,9 +330,9 @@ module cha_tb_memory
         b_valid_o <= 1'b0;
       end
 
-      ar_ready_o <= chance(ar_ready_pct);
-      aw_ready_o <= chance(aw_ready_pct);
-      w_ready_o  <= chance(w_ready_pct);
+      ar_ready_o <= next_ready(ar_ready_pct, ar_low_run);
+      aw_ready_o <= next_ready(aw_ready_pct, aw_low_run);
+      w_ready_o  <= next_ready(w_ready_pct, w_low_run);
     end
   end
 

@@ -239,4 +239,303 @@ module cha_tb_monitor
 
   initial for (int r = 0; r < NUM_REGIONS; r++) region_active[r] = 0;
 
+  // ---------------------------------------------------------------------------
+  // Filter capacity at every cycle
+  //
+  // The filter tracks at most SF_WAYS lines of a set in its RAM and NUM_VICTIMS lines in
+  // its victim buffer, so the lines the requester models hold can never exceed that.
+  // A write-partial untracks its line at its decision while the holder still waits for
+  // the recall, so lines with a write-partial open are allowed on top.
+  bit census_on;
+  int unsigned census_held[SF_SETS];
+  int unsigned census_partial[SF_SETS];
+  int unsigned census_excess;
+  int unsigned census_excess_max;
+  int unsigned census_held_max;
+  longint unsigned census_checks;
+
+  function automatic int unsigned beyond_ways(int unsigned held, int unsigned partial);
+    return (held > SF_WAYS + partial) ? held - SF_WAYS - partial : 0;
+  endfunction
+
+  function automatic void census_set(cha_set_t set);
+    int unsigned held;
+    held = host.held_per_set[set];
+    for (int r = 0; r < NUM_REGIONS; r++) held += region[r].held_per_set[set];
+    census_excess -= beyond_ways(census_held[set], census_partial[set]);
+    census_held[set] = held;
+    census_excess += beyond_ways(held, census_partial[set]);
+    if (held > census_held_max) census_held_max = held;
+    if (census_on && held > SF_WAYS + NUM_VICTIMS + census_partial[set])
+      fail($sformatf(
+           "set %0d: the requesters hold %0d lines, more than %0d ways and %0d victim slots can track",
+           set,
+           held,
+           SF_WAYS,
+           NUM_VICTIMS
+           ));
+  endfunction
+
+  function automatic void census_sweep();
+    bit full;
+    full = host.census_reset;
+    for (int r = 0; r < NUM_REGIONS; r++) full |= region[r].census_reset;
+    if (full) begin
+      census_excess = 0;
+      for (int set = 0; set < SF_SETS; set++) begin
+        census_held[set] = 0;
+        census_set(cha_set_t'(set));
+      end
+      host.census_reset = 0;
+      host.census_touched.delete();
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        region[r].census_reset = 0;
+        region[r].census_touched.delete();
+      end
+    end else begin
+      while (host.census_touched.size() != 0) census_set(host.census_touched.pop_front());
+      for (int r = 0; r < NUM_REGIONS; r++)
+      while (region[r].census_touched.size() != 0) census_set(region[r].census_touched.pop_front());
+    end
+    if (census_excess > census_excess_max) census_excess_max = census_excess;
+    if (census_on) begin
+      census_checks++;
+      if (census_excess > NUM_VICTIMS)
+        fail($sformatf(
+             "the requesters hold %0d lines beyond the ways of their sets, more than %0d victim slots",
+             census_excess,
+             NUM_VICTIMS
+             ));
+    end
+  endfunction
+
+  // Every posedge update of the models is done by the falling edge
+  always @(negedge clk) if (rst_n && host != null) census_sweep();
+
+  // ---------------------------------------------------------------------------
+  // Request waits seen at the ports
+  //
+  // A request can wait on victims only after it is taken and after the transaction
+  // before it on its line has ended. Answers on one line leave in line order, so the
+  // latest port event of an earlier answered transaction on the line (its answer, its
+  // acknowledge or its write data) is no later than that end. The time from the later
+  // of the two to the request's answer is therefore an upper bound of its wait caused
+  // by victims.
+  typedef struct {
+    bit open;
+    cha_opcode_e opcode;
+    cha_line_t line;
+    longint unsigned start;
+  } pending_t;
+
+  pending_t pending[NUM_PORTS][NUM_TXN_IDS];
+  longint unsigned line_event[cha_line_t];
+  bit ack_open[NUM_PORTS][NUM_TXN_IDS];
+  cha_line_t ack_line[NUM_PORTS][NUM_TXN_IDS];
+  int unsigned wdata_beats[NUM_PORTS][NUM_TXN_IDS];
+  cha_line_t wdata_line[NUM_PORTS][NUM_TXN_IDS];
+  int unsigned causing_open[cha_line_t][NUM_PORTS];
+  longint unsigned victim_snoop_start[NUM_PORTS][NUM_TXN_IDS];
+  bit snoop_seen[NUM_PORTS][NUM_TXN_IDS];
+
+  // Figures since the last wait_reset
+  longint unsigned wait_from;
+  longint unsigned answers_timed;
+  longint unsigned wait_worst;
+  string wait_worst_what;
+  longint unsigned latency_worst;
+  longint unsigned waits_over[3];
+  longint unsigned data_grants;
+  longint unsigned victim_snoops;
+  longint unsigned snoops_total;
+  longint unsigned victim_answer_worst;
+
+  function automatic void wait_reset();
+    wait_from = cycle;
+    answers_timed = 0;
+    wait_worst = 0;
+    wait_worst_what = "none";
+    latency_worst = 0;
+    foreach (waits_over[i]) waits_over[i] = 0;
+    data_grants = 0;
+    victim_snoops = 0;
+    snoops_total = 0;
+    victim_answer_worst = 0;
+  endfunction
+
+  function automatic bit causes_snoop(cha_opcode_e opcode);
+    return opcode inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE, OP_READ_OWN,
+                          OP_WRITE_PARTIAL};
+  endfunction
+
+  function automatic void partial_count(cha_line_t line, bit open);
+    cha_set_t set;
+    set = line[INSTANCE_W+:SET_W];
+    if (open) census_partial[set]++;
+    else if (census_partial[set] != 0) census_partial[set]--;
+    host.census_touched.push_back(set);
+  endfunction
+
+  function automatic void request_taken(int unsigned port, cha_req_t req);
+    cha_line_t line;
+    line = line_of(req.addr);
+    if (req.addr[OFFSET_W+:INSTANCE_W] != instance_id) return;
+    pending[port][req.txn_id] = '{open: 1, opcode: req.opcode, line: line, start: cycle};
+    if (causes_snoop(req.opcode)) begin
+      if (!causing_open.exists(line)) for (int p = 0; p < NUM_PORTS; p++) causing_open[line][p] = 0;
+      causing_open[line][port]++;
+    end
+    if (req.opcode == OP_WRITE_PARTIAL) partial_count(line, 1);
+  endfunction
+
+  // The first cycle an answer is presented ends the request's wait
+  function automatic void answer_seen(int unsigned port, logic [TXN_ID_W-1:0] txn,
+                                      logic [TXN_ID_W-1:0] trk, bit with_data, bit error,
+                                      cha_rsp_op_e opcode, cha_grant_e grant);
+    pending_t request;
+    longint unsigned from;
+    longint unsigned waited;
+    request = pending[port][txn];
+    if (!request.open) return;
+    pending[port][txn].open = 0;
+    if (causes_snoop(request.opcode) && causing_open.exists(request.line))
+      causing_open[request.line][port]--;
+    // A write-partial's recall is answered before its data request, so its holder is gone
+    if (request.opcode == OP_WRITE_PARTIAL) partial_count(request.line, 0);
+    if (error) return;
+
+    from = request.start;
+    if (line_event.exists(request.line) && line_event[request.line] > from)
+      from = line_event[request.line];
+    waited = cycle - from;
+    line_event[request.line] = cycle;
+    if (request.start >= wait_from) begin
+      answers_timed++;
+      if (cycle - request.start > latency_worst) latency_worst = cycle - request.start;
+      if (waited > 512) waits_over[0]++;
+      if (waited > 1024) waits_over[1]++;
+      if (waited > 1536) waits_over[2]++;
+      if (waited > wait_worst) begin
+        wait_worst = waited;
+        wait_worst_what = $sformatf(
+            "port %0d %s line 0x%0h taken at %0d, answered at %0d",
+            port,
+            request.opcode.name(),
+            request.line,
+            request.start,
+            cycle
+        );
+      end
+    end
+
+    // Later events of this transaction that a successor must wait for
+    if (with_data && grant != GRANT_NONE) data_grants++;
+    if ((with_data && grant != GRANT_NONE) || (!with_data && grant == GRANT_UNIQUE)) begin
+      ack_open[port][trk] = 1;
+      ack_line[port][trk] = request.line;
+    end
+    if (!with_data && opcode == RSP_COMP_DATAREQ) begin
+      wdata_beats[port][trk] = BEATS;
+      wdata_line[port][trk]  = request.line;
+    end
+  endfunction
+
+  function automatic void ack_seen(int unsigned port, cha_rsp_t rsp);
+    if (rsp.opcode != RSP_ACK || !ack_open[port][rsp.trk_id]) return;
+    ack_open[port][rsp.trk_id] = 0;
+    line_event[ack_line[port][rsp.trk_id]] = cycle;
+  endfunction
+
+  function automatic void write_data_seen(int unsigned port, cha_dat_t dat);
+    if (wdata_beats[port][dat.trk_id] == 0) return;
+    wdata_beats[port][dat.trk_id]--;
+    line_event[wdata_line[port][dat.trk_id]] = cycle;
+  endfunction
+
+  // A snoop or recall that no open request of another requester (or the holder's own
+  // write-partial) explains was sent for a filter victim
+  function automatic void snoop_presented(int unsigned port, cha_snp_t snp);
+    cha_line_t line;
+    bit explained;
+    if (snoop_seen[port][snp.trk_id]) return;
+    snoop_seen[port][snp.trk_id] = 1;
+    line = line_of(snp.addr);
+    explained = 0;
+    if (causing_open.exists(line)) begin
+      for (int p = 0; p < NUM_PORTS; p++) if (p != port && causing_open[line][p] != 0) explained = 1;
+    end
+    snoops_total++;
+    victim_snoop_start[port][snp.trk_id] = 0;
+    if (!explained) begin
+      victim_snoops++;
+      victim_snoop_start[port][snp.trk_id] = cycle;
+    end
+  endfunction
+
+  function automatic void snoop_answered(int unsigned port, cha_rsp_t rsp);
+    if (!(rsp.opcode inside {RSP_SNP_ACK, RSP_SNP_ACK_DATA})) return;
+    if (!snoop_seen[port][rsp.trk_id]) return;
+    snoop_seen[port][rsp.trk_id] = 0;
+    if (victim_snoop_start[port][rsp.trk_id] != 0 &&
+        cycle - victim_snoop_start[port][rsp.trk_id] > victim_answer_worst)
+      victim_answer_worst = cycle - victim_snoop_start[port][rsp.trk_id];
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int i = 0; i < NUM_TXN_IDS; i++) begin
+          pending[p][i].open = 0;
+          ack_open[p][i] = 0;
+          wdata_beats[p][i] = 0;
+          snoop_seen[p][i] = 0;
+        end
+      end
+      line_event.delete();
+      causing_open.delete();
+      foreach (census_partial[set]) census_partial[set] = 0;
+      if (host != null) host.census_reset = 1;
+    end else begin
+      // Answers first, so an answer in the cycle of a request on the same ID is the old one's
+      if (host_rsp_out_valid)
+        answer_seen(HOST_PORT, host_rsp_out.txn_id, host_rsp_out.trk_id, 0, host_rsp_out.error,
+                    host_rsp_out.opcode, host_rsp_out.grant);
+      if (host_dat_out_valid && host_dat_out.beat == 0)
+        answer_seen(HOST_PORT, host_dat_out.txn_id, host_dat_out.trk_id, 1, host_dat_out.error,
+                    RSP_COMP, host_dat_out.grant);
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        if (region_rsp_out_valid[r])
+          answer_seen(r, region_rsp_out[r].txn_id, region_rsp_out[r].trk_id, 0,
+                      region_rsp_out[r].error, region_rsp_out[r].opcode, region_rsp_out[r].grant);
+        if (region_dat_out_valid[r] && region_dat_out[r].beat == 0)
+          answer_seen(r, region_dat_out[r].txn_id, region_dat_out[r].trk_id, 1,
+                      region_dat_out[r].error, RSP_COMP, region_dat_out[r].grant);
+      end
+
+      // Snoops, answers, acknowledges and write data
+      if (host_snp_valid) snoop_presented(HOST_PORT, host_snp);
+      if (host_rsp_in_valid && host_rsp_in_ready) begin
+        ack_seen(HOST_PORT, host_rsp_in);
+        snoop_answered(HOST_PORT, host_rsp_in);
+      end
+      if (host_dat_in_valid && host_dat_in_ready) write_data_seen(HOST_PORT, host_dat_in);
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        if (region_snp_valid[r]) snoop_presented(r, region_snp[r]);
+        if (region_rsp_in_valid[r] && region_rsp_in_ready[r]) begin
+          ack_seen(r, region_rsp_in[r]);
+          snoop_answered(r, region_rsp_in[r]);
+        end
+        if (region_dat_in_valid[r] && region_dat_in_ready[r]) write_data_seen(r, region_dat_in[r]);
+      end
+
+      // Requests taken
+      if (host_req_valid && host_req_ready) request_taken(HOST_PORT, host_req);
+      for (int r = 0; r < NUM_REGIONS; r++)
+      if (region_req_valid[r] && region_active[r] && region_req[r].epoch == region_epoch[r])
+        request_taken(r, region_req[r]);
+    end
+  end
+
+  initial wait_reset();
+
 endmodule

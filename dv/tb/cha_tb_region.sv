@@ -37,6 +37,18 @@ module cha_tb_region
   cha_req_t req_next;
   bit force_request;
   cha_req_t forced_request;
+  int unsigned snp_low_run;
+  int unsigned rsp_low_run;
+  int unsigned dat_low_run;
+
+  // Random ready, forced high once it has been low for the agent's limit
+  function automatic logic next_ready(int unsigned percent, inout int unsigned low_run);
+    logic ready;
+    ready = chance(percent) ||
+        (region[REGION].ready_low_max != 0 && low_run >= region[REGION].ready_low_max);
+    low_run = ready ? 0 : low_run + 1;
+    return ready;
+  endfunction
 
   initial begin
     req_valid_o = 1'b0;
@@ -136,9 +148,11 @@ module cha_tb_region
         end
       end
 
-      snp_ready_o <= !region[REGION].vanish && chance(region[REGION].snp_ready_pct);
-      rsp_out_ready_o <= !region[REGION].vanish && chance(region[REGION].rsp_ready_pct);
-      dat_out_ready_o <= !region[REGION].vanish && chance(region[REGION].dat_ready_pct);
+      snp_ready_o <= !region[REGION].vanish && next_ready(region[REGION].snp_ready_pct, snp_low_run);
+      rsp_out_ready_o <= !region[REGION].vanish &&
+          next_ready(region[REGION].rsp_ready_pct, rsp_low_run);
+      dat_out_ready_o <= !region[REGION].vanish &&
+          next_ready(region[REGION].dat_ready_pct, dat_low_run);
     end
   end
 

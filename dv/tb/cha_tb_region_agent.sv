@@ -29,6 +29,8 @@ class cha_tb_region_agent;
   int unsigned snp_ready_pct = 100;
   int unsigned rsp_ready_pct = 100;
   int unsigned dat_ready_pct = 100;
+  // Most consecutive cycles a ready may stay low, 0 for no limit
+  int unsigned ready_low_max = 0;
   int unsigned delay_min[NUM_KINDS];
   int unsigned delay_max[NUM_KINDS];
   bit hold[NUM_KINDS];
@@ -69,6 +71,12 @@ class cha_tb_region_agent;
   longint unsigned completed;
   longint unsigned error_answers;
 
+  // Lines held per filter set, for the monitor's capacity check. A line whose writeback
+  // is in flight is not counted, because the home untracks it at the writeback's decision.
+  int unsigned held_per_set[SF_SETS];
+  cha_set_t census_touched[$];
+  bit census_reset;
+
   function new(int unsigned index);
     this.index = index;
     for (int k = 0; k < NUM_KINDS; k++) begin
@@ -82,6 +90,9 @@ class cha_tb_region_agent;
   function void reset();
     failed = 0;
     lines.delete();
+    foreach (held_per_set[set]) held_per_set[set] = 0;
+    census_touched.delete();
+    census_reset = 1;
     free_ids.delete();
     for (int i = 0; i < NUM_TXN_IDS; i++) begin
       txns[i].valid = 0;
@@ -113,6 +124,25 @@ class cha_tb_region_agent;
     entry.pending = 0;
     entry.wb_pending = 0;
     return entry;
+  endfunction
+
+  function bit counts_as_held(line_t entry);
+    return entry.state != OWN_I && !entry.wb_pending;
+  endfunction
+
+  // Store a line's state and keep the census of held lines per set
+  function void put_line(cha_line_t line, line_t entry);
+    bit was_held;
+    bit is_held;
+    cha_set_t set;
+    was_held = lines.exists(line) && counts_as_held(lines[line]);
+    is_held = counts_as_held(entry);
+    lines[line] = entry;
+    if (was_held == is_held) return;
+    set = line[INSTANCE_W+:SET_W];
+    if (is_held) held_per_set[set]++;
+    else held_per_set[set]--;
+    census_touched.push_back(set);
   endfunction
 
   function region_line_state_e state_of(cha_line_t line);
@@ -168,7 +198,7 @@ class cha_tb_region_agent;
     entry.pending++;
     if (opcode == OP_WRITEBACK) entry.wb_pending = 1;
     if (opcode == OP_EVICT) entry.state = OWN_I;
-    lines[line] = entry;
+    put_line(line, entry);
     req.opcode = opcode;
     req.txn_id = TXN_ID_W'(id);
     req.addr = addr_of(line);
@@ -200,7 +230,7 @@ class cha_tb_region_agent;
     for (int w = 0; w < LINE_WORDS; w++) if (&mask[8*w+:8]) entry.poison[w] = 1'b0;
     entry.dirty |= mask;
     entry.state = OWN_DIRTY;
-    lines[line] = entry;
+    put_line(line, entry);
     return 1;
   endfunction
 
@@ -225,7 +255,7 @@ class cha_tb_region_agent;
     if (!txns[id].raw) begin
       entry = get_line(txns[id].line);
       if (entry.pending > 0) entry.pending--;
-      lines[txns[id].line] = entry;
+      put_line(txns[id].line, entry);
     end
     txns[id].valid = 0;
     free_ids.push_back(id);
@@ -286,7 +316,7 @@ class cha_tb_region_agent;
     end
     entry.state = OWN_I;
     entry.dirty = '0;
-    lines[line] = entry;
+    put_line(line, entry);
   endfunction
 
   function void on_rsp(cha_rsp_t rsp);
@@ -313,7 +343,7 @@ class cha_tb_region_agent;
           entry.dirty = '0;
         end
         entry.wb_pending = 0;
-        lines[txns[id].line] = entry;
+        put_line(txns[id].line, entry);
       end
       OP_WRITE_PARTIAL: begin
         if (rsp.opcode == RSP_COMP_DATAREQ) begin
@@ -352,7 +382,7 @@ class cha_tb_region_agent;
       entry.data = txns[id].data;
       entry.poison = txns[id].poison;
       entry.dirty = '0;
-      lines[txns[id].line] = entry;
+      put_line(txns[id].line, entry);
     end
     if (!(hang || vanish)) push_rsp(RSP_ACK, dat.trk_id, KIND_ACK);
     complete(id);
