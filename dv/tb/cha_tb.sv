@@ -700,6 +700,7 @@ module cha_tb;
       "filter_overflow": test_filter_overflow();
       "mem_errors_random": test_mem_errors_random();
       "rand_overflow": test_rand_overflow();
+      "wb_merge": test_wb_merge();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

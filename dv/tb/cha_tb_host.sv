@@ -35,7 +35,7 @@ module cha_tb_host
   // Random ready, forced high once it has been low for the agent's limit
   function automatic logic next_ready(int unsigned percent, inout int unsigned low_run);
     logic ready;
-    ready = chance(percent) || (host.ready_low_max != 0 && low_run >= host.ready_low_max);
+    ready   = chance(percent) || (host.ready_low_max != 0 && low_run >= host.ready_low_max);
     low_run = ready ? 0 : low_run + 1;
     return ready;
   endfunction

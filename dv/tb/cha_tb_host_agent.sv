@@ -188,8 +188,8 @@ class cha_tb_host_agent;
     put_line(line, entry);
     req.opcode = opcode;
     req.txn_id = TXN_ID_W'(id);
-    req.addr = addr_of(line);
-    req.epoch = '0;
+    req.addr   = addr_of(line);
+    req.epoch  = '0;
     req_q.push_back(req);
     return 1;
   endfunction

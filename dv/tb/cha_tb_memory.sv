@@ -102,7 +102,7 @@ module cha_tb_memory
   // Random ready, forced high once it has been low for stall_max cycles
   function automatic logic next_ready(int unsigned percent, inout int unsigned low_run);
     logic ready;
-    ready = chance(percent) || (stall_max != 0 && low_run >= stall_max);
+    ready   = chance(percent) || (stall_max != 0 && low_run >= stall_max);
     low_run = ready ? 0 : low_run + 1;
     return ready;
   endfunction
@@ -322,7 +322,9 @@ module cha_tb_memory
       // Write response in AW order after the write latency
       if (b_valid_o && !b_ready_i) begin
         b_valid_o <= 1'b1;
-      end else if (writes.size() != 0 && writes[0].due <= cycle && !stall(b_gap_pct, b_gap_run)) begin
+      end else if (writes.size() != 0 && writes[0].due <= cycle && !stall(
+              b_gap_pct, b_gap_run
+          )) begin
         b_valid_o <= 1'b1;
         b_o.id <= AXI_WRITE_ID;
         b_o.resp <= writes[0].resp_error ? RESP_SLVERR : AXI_RESP_OKAY;

@@ -462,7 +462,8 @@ module cha_tb_monitor
     line = line_of(snp.addr);
     explained = 0;
     if (causing_open.exists(line)) begin
-      for (int p = 0; p < NUM_PORTS; p++) if (p != port && causing_open[line][p] != 0) explained = 1;
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (p != port && causing_open[line][p] != 0) explained = 1;
     end
     snoops_total++;
     victim_snoop_start[port][snp.trk_id] = 0;

@@ -148,11 +148,15 @@ module cha_tb_region
         end
       end
 
-      snp_ready_o <= !region[REGION].vanish && next_ready(region[REGION].snp_ready_pct, snp_low_run);
-      rsp_out_ready_o <= !region[REGION].vanish &&
-          next_ready(region[REGION].rsp_ready_pct, rsp_low_run);
-      dat_out_ready_o <= !region[REGION].vanish &&
-          next_ready(region[REGION].dat_ready_pct, dat_low_run);
+      snp_ready_o <= !region[REGION].vanish && next_ready(
+          region[REGION].snp_ready_pct, snp_low_run
+      );
+      rsp_out_ready_o <= !region[REGION].vanish && next_ready(
+          region[REGION].rsp_ready_pct, rsp_low_run
+      );
+      dat_out_ready_o <= !region[REGION].vanish && next_ready(
+          region[REGION].dat_ready_pct, dat_low_run
+      );
     end
   end
 

@@ -169,3 +169,164 @@
            VICTIM_WAIT_LIMIT
            ));
   endtask
+
+  // Byte enables of a write-partial as a list of whole words and single bytes
+  function automatic line_mask_t mask_of(logic [LINE_WORDS-1:0] words, int bytes[$]);
+    line_mask_t mask;
+    mask = '0;
+    for (int w = 0; w < LINE_WORDS; w++) if (words[w]) mask[8*w+:8] = '1;
+    foreach (bytes[i]) mask[bytes[i]] = 1'b1;
+    return mask;
+  endfunction
+
+  // Writes that meet in the writeback buffer behind an AW held low
+  task automatic test_wb_merge();
+    cha_line_t blocker;
+    cha_line_t hosted;
+    cha_line_t owned;
+    cha_line_t deep;
+    cha_line_t snooped;
+    cha_line_t blockers[3];
+    int unsigned writes;
+    int unsigned aw_count;
+    int unsigned merged;
+    int no_bytes[$];
+    line_mask_t masks[4];
+    start();
+    quiet_knobs();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+    blocker = fresh_line();
+    hosted  = fresh_line();
+    owned   = fresh_line();
+    deep    = fresh_line();
+    snooped = fresh_line();
+    foreach (blockers[i]) blockers[i] = fresh_line();
+    merged  = 0;
+
+    note("host takes a line with words 2 and 3 poisoned by memory and stores to bytes 0 to 3");
+    u_memory.inject_poison[hosted] = 8'b0000_1100;
+    host_do(OP_READ_UNIQUE, hosted);
+    host_do(OP_READ_UNIQUE, blocker);
+    wait_host_state(hosted, HOST_E);
+    wait_host_state(blocker, HOST_E);
+    if (host.last_grant_poison[hosted] != 8'b0000_1100)
+      fail($sformatf("RPOISON on words 2 and 3 reached the host as %b", host.last_grant_poison[hosted]));
+    void'(host.store_mask(hosted, mask_of('0, '{0, 1, 2, 3})));
+    void'(host.store(blocker));
+
+    note("AW held low: the blocker's write waits on AW, the next writes stay unissued");
+    u_memory.aw_ready_pct = 0;
+    host_do(OP_WRITEBACK, blocker);
+    wait_idle("the blocker's writeback");
+    host_do(OP_WRITEBACK, hosted);
+    wait_idle("the poisoned writeback");
+    for (int r = 0; r < NUM_REGIONS; r++) region[r].wp_fixed = 1;
+    masks[0] = mask_of(8'b0000_0100, '{40});
+    masks[1] = mask_of(8'b0100_0000, '{24});
+    masks[2] = mask_of(8'b0000_0001, no_bytes);
+    masks[3] = mask_of('0, '{33, 63});
+    for (int i = 0; i < 4; i++) begin
+      region[i%NUM_REGIONS].wp_mask = masks[i];
+      region_do(i % NUM_REGIONS, OP_WRITE_PARTIAL, hosted);
+      wait_idle($sformatf("write-partial %0d with AW held", i));
+    end
+    writes = 5;
+    tick(20);
+    if (mem_writes.exists(hosted) || mem_writes.exists(blocker))
+      fail("memory was written while AWREADY was held low");
+    u_memory.aw_ready_pct = 100;
+    wait_memory_quiet("the buffered writes");
+
+    // Word 2 written whole by region 0 loses its poison, word 3 keeps it under one byte
+    expect_memory_poison(hosted, 8'b0000_1000, "poisoned writeback under four write-partials");
+    aw_count = mem_writes.exists(hosted) ? mem_writes[hosted] : 0;
+    note($sformatf("%0d writes of the line left memory as %0d AW transfers", writes, aw_count));
+    if (aw_count < writes) merged++;
+    host_do(OP_READ_SHARED, hosted);
+    wait_idle("read back");
+
+    note("region 0 owns a line with word 5 poisoned, writes back only its dirty bytes");
+    u_memory.inject_poison[owned] = 8'b0010_0000;
+    region_do(0, OP_READ_OWN, owned);
+    wait_region_state(0, owned, OWN_CLEAN);
+    void'(region[0].store(owned));
+    region[0].partial_wb_pct = 100;
+    host_do(OP_READ_UNIQUE, blocker);
+    wait_host_state(blocker, HOST_E);
+    void'(host.store(blocker));
+    u_memory.aw_ready_pct = 0;
+    host_do(OP_WRITEBACK, blocker);
+    wait_idle("the blocker's writeback");
+    region_do(0, OP_WRITEBACK, owned);
+    wait_idle("the partial writeback");
+    region[1].wp_mask = mask_of(8'b0010_0000, no_bytes);
+    region[2%NUM_REGIONS].wp_mask = mask_of('0, '{0, 47});
+    region_do(1, OP_WRITE_PARTIAL, owned);
+    region_do(2 % NUM_REGIONS, OP_WRITE_PARTIAL, owned);
+    wait_idle("two write-partials at once with AW held");
+    region[0].wp_mask = mask_of(8'b1000_0000, '{41});
+    region_do(0, OP_WRITE_PARTIAL, owned);
+    wait_idle("the former owner's write-partial");
+    writes = 4;
+    tick(20);
+    u_memory.aw_ready_pct = 100;
+    wait_memory_quiet("the second group of buffered writes");
+    aw_count = mem_writes.exists(owned) ? mem_writes[owned] : 0;
+    note($sformatf("%0d writes of the line left memory as %0d AW transfers", writes, aw_count));
+    if (aw_count < writes) merged++;
+    host_do(OP_READ_SHARED, owned);
+    wait_idle("read back");
+
+    note("a poisoned writeback three entries behind the head of the buffer");
+    u_memory.inject_poison[deep] = 8'b0000_0010;
+    host_do(OP_READ_UNIQUE, deep);
+    foreach (blockers[i]) host_do(OP_READ_UNIQUE, blockers[i]);
+    wait_idle("host reads");
+    void'(host.store_mask(deep, mask_of('0, '{0, 1, 2, 3})));
+    foreach (blockers[i]) void'(host.store(blockers[i]));
+    u_memory.aw_ready_pct = 0;
+    foreach (blockers[i]) host_do(OP_WRITEBACK, blockers[i]);
+    wait_idle("three writebacks onto a held AW");
+    host_do(OP_WRITEBACK, deep);
+    wait_idle("the poisoned writeback");
+    region[1].wp_mask = mask_of('0, '{9});
+    region_do(1, OP_WRITE_PARTIAL, deep);
+    wait_idle("a one-byte write-partial of the poisoned word");
+    tick(20);
+    u_memory.aw_ready_pct = 100;
+    wait_memory_quiet("the third group of buffered writes");
+    expect_memory_poison(deep, 8'b0000_0010, "one byte over a poisoned word");
+    aw_count = mem_writes.exists(deep) ? mem_writes[deep] : 0;
+    note($sformatf("2 writes of the line left memory as %0d AW transfers", aw_count));
+    if (aw_count < 2) merged++;
+
+    note("write-partials onto a host-Modified line whose words 4 and 5 are poisoned");
+    u_memory.inject_poison[snooped] = 8'b0011_0000;
+    host_do(OP_READ_UNIQUE, snooped);
+    host_do(OP_READ_UNIQUE, blocker);
+    wait_idle("host reads");
+    void'(host.store_mask(snooped, mask_of('0, '{0, 1, 2, 3})));
+    void'(host.store(blocker));
+    u_memory.aw_ready_pct = 0;
+    host_do(OP_WRITEBACK, blocker);
+    wait_idle("the blocker's writeback");
+    region[0].wp_mask = mask_of(8'b0001_0000, no_bytes);
+    region_do(0, OP_WRITE_PARTIAL, snooped);
+    wait_idle("write-partial over the host's poisoned line");
+    region[1].wp_mask = mask_of('0, '{44});
+    region_do(1, OP_WRITE_PARTIAL, snooped);
+    wait_idle("a one-byte write-partial of the poisoned word 5");
+    tick(20);
+    u_memory.aw_ready_pct = 100;
+    wait_memory_quiet("the fourth group of buffered writes");
+    expect_memory_poison(snooped, 8'b0010_0000, "word 4 written whole, word 5 under one byte");
+    aw_count = mem_writes.exists(snooped) ? mem_writes[snooped] : 0;
+    note($sformatf("2 writes of the line left memory as %0d AW transfers", aw_count));
+    if (aw_count < 2) merged++;
+
+    for (int r = 0; r < NUM_REGIONS; r++) region[r].wp_fixed = 0;
+    region[0].partial_wb_pct = 50;
+    flush_and_compare();
+    measure("merged_groups", real'(merged), "of 4 groups of writes", "at least 1, cover point");
+    if (merged == 0) fail("no write merged into a buffered write: the cover point was not reached");
+  endtask
