@@ -701,6 +701,8 @@ module cha_tb;
       "mem_errors_random": test_mem_errors_random();
       "rand_overflow": test_rand_overflow();
       "wb_merge": test_wb_merge();
+      "victim_back_to_back": test_victim_back_to_back();
+      "victim_fifo_wait": test_victim_fifo_wait();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

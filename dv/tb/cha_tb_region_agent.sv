@@ -64,6 +64,7 @@ class cha_tb_region_agent;
   dat_item_t dat_q[$];
   int unsigned outstanding;
   int unsigned snoops_seen[cha_line_t];
+  logic [TXN_ID_W-1:0] last_snoop_trk[cha_line_t];
   line_data_t last_grant_data[cha_line_t];
   line_poison_t last_grant_poison[cha_line_t];
   bit last_grant_error[cha_line_t];
@@ -105,6 +106,7 @@ class cha_tb_region_agent;
     outstanding = 0;
     credits = 0;
     snoops_seen.delete();
+    last_snoop_trk.delete();
   endfunction
 
   // Hand out transaction IDs from 0 again, as a newly loaded accelerator would
@@ -307,6 +309,7 @@ class cha_tb_region_agent;
     entry = get_line(line);
     if (snoops_seen.exists(line)) snoops_seen[line]++;
     else snoops_seen[line] = 1;
+    last_snoop_trk[line] = snp.trk_id;
     if (hang || vanish) return;
     if (entry.state == OWN_DIRTY) begin
       push_rsp(RSP_SNP_ACK_DATA, snp.trk_id, KIND_SNOOP);

@@ -330,3 +330,197 @@
     measure("merged_groups", real'(merged), "of 4 groups of writes", "at least 1, cover point");
     if (merged == 0) fail("no write merged into a buffered write: the cover point was not reached");
   endtask
+
+  // Recalls of one line that region r has been sent so far, over a list of lines
+  function automatic int unsigned recalls_of(int unsigned r, line_list_t lines);
+    int unsigned count;
+    count = 0;
+    foreach (lines[i]) if (region[r].snoops_seen.exists(lines[i])) count += region[r].snoops_seen[lines[i]];
+    return count;
+  endfunction
+
+  // A read-own of a line one lookup behind the allocation that makes the line a victim.
+  // The victim is not chosen from the ports, so every way of the set is tried in turn as
+  // the target, at three spacings. A round whose target was recalled by a victim tracker
+  // (numbered from FIRST_VICTIM_TRK) had its target as the victim.
+  task automatic test_victim_back_to_back();
+    localparam longint unsigned BASE = 'h300000;
+    localparam int unsigned GAPS = 3;
+    localparam int unsigned ROUNDS = GAPS * SF_WAYS;
+    line_list_t ways;
+    cha_line_t newcomer;
+    cha_line_t target;
+    int unsigned set;
+    int unsigned recalls;
+    int unsigned hits[GAPS];
+    bit trace_rounds;
+    bit victim_recall;
+    trace_rounds = $test$plusargs("trace");
+    start();
+    quiet_knobs();
+    enable_region(0);
+    enable_region(1);
+    foreach (hits[g]) hits[g] = 0;
+    for (int round = 0; round < ROUNDS && error_count == 0; round++) begin
+      set = round % SF_SETS;
+      ways.delete();
+      for (int w = 0; w < SF_WAYS; w++)
+      ways.push_back(line_at(BASE + (round * (SF_WAYS + 1) + w) * SF_SETS + set));
+      newcomer = line_at(BASE + (round * (SF_WAYS + 1) + SF_WAYS) * SF_SETS + set);
+      target = ways[round%SF_WAYS];
+
+      // Region 1 owns the set dirty, filled in way order
+      foreach (ways[w]) region_do(1, OP_READ_OWN, ways[w]);
+      wait_idle($sformatf("round %0d fill", round));
+      foreach (ways[w]) void'(region[1].store(ways[w]));
+
+      // The host allocates, region 0 reads the target right behind it
+      @(negedge clk);
+      host_do(OP_READ_SHARED, newcomer);
+      if (round / SF_WAYS > 0) tick(round / SF_WAYS);
+      region_do(0, OP_READ_OWN, target);
+      wait_idle($sformatf("round %0d", round));
+      recalls = recalls_of(1, ways);
+      victim_recall = region[1].last_snoop_trk.exists(target) &&
+          region[1].last_snoop_trk[target] >= FIRST_VICTIM_TRK;
+      if (trace_rounds)
+        note($sformatf("round %0d: %0d recalls, target recalled as a victim %0d", round, recalls,
+                       victim_recall));
+      if (victim_recall) hits[round/SF_WAYS]++;
+      if (round % 8 == 7 || round == ROUNDS - 1)
+        note($sformatf(
+             "%0d rounds done; target was the victim in %0d, %0d and %0d rounds at spacings 0, 1 and 2",
+             round + 1,
+             hits[0],
+             hits[1],
+             hits[2]
+             ));
+
+      // Hand the lines back so the set is empty for the next round on it
+      void'(host.flush());
+      void'(region[0].flush());
+      void'(region[1].flush());
+      wait_idle($sformatf("round %0d flush", round));
+    end
+    flush_and_compare();
+    measure("target_was_victim", real'(hits[0] + hits[1] + hits[2]), "rounds",
+            "at least 1, cover point");
+    if (hits[0] + hits[1] + hits[2] == 0)
+      fail("no round read its target while it was the victim: the cover point was not reached");
+  endtask
+
+  // Host snoops taken and not yet answered, the larger of this and a previous count
+  function automatic int unsigned max_snoops_waiting(int unsigned most);
+    int unsigned waiting;
+    waiting = 0;
+    foreach (host.rsp_q[i]) if (host.rsp_q[i].kind == KIND_SNOOP) waiting++;
+    return (waiting > most) ? waiting : most;
+  endfunction
+
+  // Victim buffer full: allocations into full sets while the victims' snoops are slow,
+  // then while they are held. Every allocation must finish, and within the victim bound
+  // while the host answers within 16 cycles.
+  task automatic test_victim_fifo_wait();
+    localparam longint unsigned BASE = 'h400000;
+    localparam int unsigned BURST = 2 * NUM_GENERAL;
+    localparam int unsigned SETS = (2 * BURST < SF_SETS) ? 2 * BURST : SF_SETS;
+    localparam int unsigned HOLD_CYCLES = 1000;
+    line_list_t fill;
+    line_list_t burst[2];
+    int unsigned answered;
+    int unsigned most_snoops;
+    longint unsigned released;
+    start();
+    quiet_knobs();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+
+    note($sformatf("host fills %0d sets with %0d lines each", SETS, SF_WAYS));
+    for (int w = 0; w < SF_WAYS; w++)
+    for (int set = 0; set < SETS; set++) fill.push_back(line_at(BASE + w * SF_SETS + set));
+    foreach (fill[i]) begin
+      host_do(OP_READ_SHARED, fill[i]);
+      while (host.outstanding >= 32) tick();
+    end
+    wait_idle("the fill", 60000);
+
+    // New lines, one per set, half from the host and half from the regions
+    for (int phase = 0; phase < 2; phase++)
+    for (int i = 0; i < BURST; i++)
+    burst[phase].push_back(line_at(
+        BASE + (SF_WAYS + (phase * BURST + i) / SETS) * SF_SETS + (phase * BURST + i) % SETS));
+
+    note($sformatf("%0d allocations at once, host snoop answers after 16 cycles", BURST));
+    host.delay_min[KIND_SNOOP] = 16;
+    host.delay_max[KIND_SNOOP] = 16;
+    u_monitor.wait_reset();
+    foreach (burst[0][i]) begin
+      if (i % 2 == 0) host_do(OP_READ_SHARED, burst[0][i]);
+      else region_do((i / 2) % NUM_REGIONS, OP_READ_OWN, burst[0][i]);
+    end
+    most_snoops = 0;
+    for (int waited = 0; waited < IDLE_LIMIT && !all_idle() && error_count == 0; waited++) begin
+      tick();
+      most_snoops = max_snoops_waiting(most_snoops);
+    end
+    wait_idle("the first burst");
+    note($sformatf("at most %0d victim snoops waiting for their answer at once", most_snoops));
+    print_victim_figures(0);
+    if (u_monitor.wait_worst > VICTIM_WAIT_LIMIT)
+      fail($sformatf(
+           "an allocation waited %0d cycles, more than the %0d-cycle victim bound",
+           u_monitor.wait_worst,
+           VICTIM_WAIT_LIMIT
+           ));
+
+    note($sformatf(
+         "%0d allocations into the other sets with every victim snoop answer held for %0d cycles",
+         BURST,
+         HOLD_CYCLES
+         ));
+    host.delay_min[KIND_SNOOP] = 0;
+    host.delay_max[KIND_SNOOP] = 0;
+    host.set_hold(KIND_SNOOP, 1);
+    u_monitor.wait_reset();
+    foreach (burst[1][i]) begin
+      if (i % 2 == 0) host_do(OP_READ_SHARED, burst[1][i]);
+      else region_do((i / 2) % NUM_REGIONS, OP_READ_OWN, burst[1][i]);
+    end
+    most_snoops = 0;
+    repeat (HOLD_CYCLES) begin
+      tick();
+      most_snoops = max_snoops_waiting(most_snoops);
+    end
+    answered = 0;
+    foreach (burst[1][i]) begin
+      if (i % 2 == 0 && host.state_of(burst[1][i]) != HOST_I) answered++;
+      if (i % 2 == 1 && region[(i/2)%NUM_REGIONS].state_of(burst[1][i]) != OWN_I) answered++;
+    end
+    note($sformatf(
+         "while held: %0d victim snoops waiting for their answer, %0d of %0d allocations answered",
+         most_snoops,
+         answered,
+         BURST
+         ));
+    if (most_snoops > NUM_VICTIMS)
+      fail($sformatf(
+           "%0d victim snoops outstanding at once, more than %0d victim slots", most_snoops, NUM_VICTIMS));
+    if (answered > NUM_VICTIMS)
+      fail($sformatf(
+           "%0d allocations answered with every victim slot held, more than %0d slots",
+           answered,
+           NUM_VICTIMS
+           ));
+    if (answered == 0) fail("no allocation answered while the victim snoops were held");
+
+    released = cycle;
+    host.set_hold(KIND_SNOOP, 0);
+    wait_idle("allocations after the release", 60000);
+    note($sformatf(
+         "every allocation answered %0d cycles after the release; worst wait from its request %0d cycles, outside the bound's conditions",
+         cycle - released,
+         u_monitor.wait_worst
+         ));
+    measure("alloc_fifo_drain", real'(cycle - released), "cycles after the snoop release",
+            "every allocation answered");
+    flush_and_compare();
+  endtask
