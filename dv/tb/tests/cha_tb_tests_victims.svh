@@ -524,3 +524,56 @@
             "every allocation answered");
     flush_and_compare();
   endtask
+
+  // Walk-spawned transactions and new requests inserted on one line near the same cycle:
+  // the host reads every line a quiescing region owns, in set order, starting at a
+  // different delay after the quiesce in each round, while region 0 writes every
+  // fourth line
+  task automatic test_walk_spawn_race();
+    localparam longint unsigned BASE = 'h500000;
+    localparam int unsigned LINES = SF_SETS / 2;
+    localparam int unsigned ROUNDS = 6;
+    int unsigned delays[ROUNDS] = '{0, 3, 9, 27, 81, 243};
+    line_list_t lines;
+    longint unsigned drain_cycles;
+    start();
+    quiet_knobs();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+    for (int i = 0; i < LINES; i++) lines.push_back(line_at(BASE + 2 * i));
+
+    for (int round = 0; round < ROUNDS && error_count == 0; round++) begin
+      foreach (lines[i]) begin
+        region_do(1, OP_READ_OWN, lines[i]);
+        while (region[1].req_q.size() > 4) tick();
+      end
+      wait_idle($sformatf("round %0d fill", round));
+      foreach (lines[i]) void'(region[1].store(lines[i]));
+
+      fork
+        quiesce_and_time(1, drain_cycles);
+        begin
+          tick(delays[round]);
+          foreach (lines[i]) begin
+            host_do(i % 2 == 0 ? OP_READ_UNIQUE : OP_READ_SHARED, lines[i]);
+            if (i % 4 == 1) region_do(0, OP_WRITE_PARTIAL, lines[i]);
+            while (host.req_q.size() > 1) tick();
+          end
+        end
+      join
+      wait_idle($sformatf("round %0d requests", round));
+      if (region[1].held_lines() != 0)
+        fail($sformatf("region 1 holds %0d lines after its quiesce", region[1].held_lines()));
+      note($sformatf(
+           "round %0d: host reads %0d cycles after the quiesce, region 1 isolated after %0d cycles",
+           round,
+           delays[round],
+           drain_cycles
+           ));
+
+      void'(host.flush());
+      void'(region[0].flush());
+      wait_idle($sformatf("round %0d flush", round));
+      enable_region(1);
+    end
+    flush_and_compare();
+  endtask
