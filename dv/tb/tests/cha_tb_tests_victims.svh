@@ -409,11 +409,14 @@
       fail("no round read its target while it was the victim: the cover point was not reached");
   endtask
 
-  // Host snoops taken and not yet answered, the larger of this and a previous count
-  function automatic int unsigned max_snoops_waiting(int unsigned most);
+  // Snoops taken and not yet answered, the larger of this and a previous count
+  function automatic int unsigned max_snoops_waiting(int unsigned most, bit with_regions);
     int unsigned waiting;
     waiting = 0;
     foreach (host.rsp_q[i]) if (host.rsp_q[i].kind == KIND_SNOOP) waiting++;
+    if (with_regions)
+      for (int r = 0; r < NUM_REGIONS; r++)
+      foreach (region[r].rsp_q[i]) if (region[r].rsp_q[i].kind == KIND_SNOOP) waiting++;
     return (waiting > most) ? waiting : most;
   endfunction
 
@@ -422,9 +425,14 @@
   // while the host answers within 16 cycles.
   task automatic test_victim_fifo_wait();
     localparam longint unsigned BASE = 'h400000;
-    localparam int unsigned BURST = 2 * NUM_GENERAL;
+    localparam int unsigned BURST = 2 * NUM_GENERAL + 8;
     localparam int unsigned SETS = (2 * BURST < SF_SETS) ? 2 * BURST : SF_SETS;
     localparam int unsigned HOLD_CYCLES = 1000;
+    localparam int unsigned FIFO_COVER = (NUM_GENERAL < NUM_VICTIMS) ? NUM_GENERAL : NUM_VICTIMS;
+    longint unsigned taken_before;
+    longint unsigned taken;
+    int unsigned closed_run;
+    int unsigned waiting_for_slot;
     line_list_t fill;
     line_list_t burst[2];
     int unsigned answered;
@@ -460,7 +468,7 @@
     most_snoops = 0;
     for (int waited = 0; waited < IDLE_LIMIT && !all_idle() && error_count == 0; waited++) begin
       tick();
-      most_snoops = max_snoops_waiting(most_snoops);
+      most_snoops = max_snoops_waiting(most_snoops, 0);
     end
     wait_idle("the first burst");
     note($sformatf("at most %0d victim snoops waiting for their answer at once", most_snoops));
@@ -473,34 +481,58 @@
            ));
 
     note($sformatf(
-         "%0d allocations into the other sets with every victim snoop answer held for %0d cycles",
+         "%0d allocations into other sets with every snoop and recall answer held for %0d cycles",
          BURST,
          HOLD_CYCLES
          ));
     host.delay_min[KIND_SNOOP] = 0;
     host.delay_max[KIND_SNOOP] = 0;
     host.set_hold(KIND_SNOOP, 1);
+    for (int r = 0; r < NUM_REGIONS; r++) region[r].set_hold(KIND_SNOOP, 1);
     u_monitor.wait_reset();
+    taken_before = host_accepts;
+    for (int r = 0; r < NUM_REGIONS; r++) taken_before += region[r].credit_pulses;
     foreach (burst[1][i]) begin
       if (i % 2 == 0) host_do(OP_READ_SHARED, burst[1][i]);
       else region_do((i / 2) % NUM_REGIONS, OP_READ_OWN, burst[1][i]);
     end
     most_snoops = 0;
+    closed_run = 0;
     repeat (HOLD_CYCLES) begin
       tick();
-      most_snoops = max_snoops_waiting(most_snoops);
+      most_snoops = max_snoops_waiting(most_snoops, 1);
+      closed_run  = (host_req_valid && !host_req_ready) ? closed_run + 1 : 0;
     end
     answered = 0;
     foreach (burst[1][i]) begin
       if (i % 2 == 0 && host.state_of(burst[1][i]) != HOST_I) answered++;
       if (i % 2 == 1 && region[(i/2)%NUM_REGIONS].state_of(burst[1][i]) != OWN_I) answered++;
     end
+    // The host port stays closed only while no general tracker is free, and with only
+    // allocations in flight every general tracker then waits for a slot
+    taken = host_accepts;
+    for (int r = 0; r < NUM_REGIONS; r++) taken += region[r].credit_pulses;
+    taken -= taken_before;
     note($sformatf(
-         "while held: %0d victim snoops waiting for their answer, %0d of %0d allocations answered",
+         "while held: %0d snoops and recalls waiting for their answer, %0d of %0d allocations answered, %0d taken by the ingress and unanswered",
          most_snoops,
          answered,
-         BURST
+         BURST,
+         taken - answered
          ));
+    note($sformatf(
+         "host port closed with a request presented for the last %0d cycles of the hold",
+         closed_run
+         ));
+    waiting_for_slot = (closed_run >= HOLD_CYCLES / 2) ? NUM_GENERAL : 0;
+    measure("alloc_fifo_waiting", real'(waiting_for_slot), "allocations", $sformatf(
+            "at least %0d, cover point", FIFO_COVER));
+    if (waiting_for_slot < FIFO_COVER)
+      fail($sformatf(
+           "the host port was closed for only the last %0d cycles of the hold, so the allocation FIFO was not shown to hold %0d requests",
+           closed_run,
+           FIFO_COVER
+           ));
     if (most_snoops > NUM_VICTIMS)
       fail($sformatf(
            "%0d victim snoops outstanding at once, more than %0d victim slots", most_snoops, NUM_VICTIMS));
@@ -514,6 +546,7 @@
 
     released = cycle;
     host.set_hold(KIND_SNOOP, 0);
+    for (int r = 0; r < NUM_REGIONS; r++) region[r].set_hold(KIND_SNOOP, 0);
     wait_idle("allocations after the release", 60000);
     note($sformatf(
          "every allocation answered %0d cycles after the release; worst wait from its request %0d cycles, outside the bound's conditions",
