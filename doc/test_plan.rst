@@ -82,8 +82,23 @@ Use cases
      - listed
    * -
      - ``rand_overflow``
-     - A working set of three times the filter size from the host and the regions. No region owns an untracked line, and the worst slot hold time and the worst wait caused by victims stay within the victim bound. The allocation rate is reported.
-     - planned
+     - A working set of three times the filter size, the same number of lines in every set, with random requests of every opcode from the host and all regions on fixed seeds. Every ready and both memory response channels are held back at random for at most 4 cycles at a time, answers come within 10 cycles and memory reads take 60 cycles, as the victim bound requires. In every cycle the lines the requester models hold must fit the filter's ways and victim slots. The wait caused by victims is bounded from the ports (see below) and must stay within the victim bound, and the allocation rate is reported.
+     - listed
+
+Victim wait at the ports
+------------------------
+
+The specification measures the victim bound on signals inside the home, which the
+testbench does not see. ``rand_overflow`` and ``victim_fifo_wait`` bound the wait
+from the ports instead. A request can wait on a victim only after it is taken and
+after the transaction before it on its line has ended. Answers on one line leave
+in line order, so the latest port event of an earlier transaction on the line (its
+answer, its acknowledge or a beat of its write data) comes no later than that end.
+The cycles from the later of the two to the first cycle the request's answer is
+presented are therefore at least its wait caused by victims. They also hold its own
+snoops, memory read and answer queueing, so the figure is an upper bound, and a
+test that keeps it within the victim bound shows the bound met. The slot hold time
+is not measured.
 
 Throughput workload during a drain
 ----------------------------------
@@ -142,18 +157,26 @@ Features
      - ``case_five_ports_one_line``
      - five ports on one line within 4 cycles; wait list of 8 or more on one line
      - listed
+   * -
+     - ``walk_spawn_race``
+     - host reads and write-partials inserted on the lines of a quiescing region while the walk spawns its own transactions on them, starting 0 to 243 cycles after the quiesce
+     - listed
    * - Victim buffer and allocation FIFO
      - ``filter_overflow``, ``r_busy_full_filter``, ``case_model_park_on_freed_slot``, ``case_model_alloc_fifo_order``, ``case_model_alloc_wake_same_cycle``
      - victim buffer full; request parked on a slot; parked slot freed in the cycle of the park decision; FIFO head served first; allocation queued in the cycle of a free
      - listed
    * -
-     - ``rand_overflow``, ``case_victim_writeback``
-     - allocation FIFO with 24 or more entries; victim whose owner is writing it back
-     - listed (``rand_overflow`` planned)
+     - ``victim_fifo_wait``, ``case_victim_writeback``, ``case_victim_writeback_small``
+     - allocation FIFO with 24 or more entries, shown by every general tracker waiting for a slot while the victim answers are held; victim whose owner is writing it back, in both orders, at the product and the formal size
+     - listed
    * - Back-to-back lookups of one set
      - ``case_model_victim_forward``, ``case_model_same_line_back_to_back``
      - same-set lookups in consecutive cycles, with a victim from the first; same-line requests in consecutive cycles
      - listed (``case_model_same_line_back_to_back`` is a known issue)
+   * -
+     - ``victim_back_to_back``
+     - a read-own of each way of a full set in turn, 0 to 2 cycles behind the allocation that makes a victim, so that at least one round reads the victim itself
+     - listed
    * - Memory port
      - ``tracker_reuse``, ``raw_order``, ``mixed_random``
      - 48 reads in flight; snoop data long before slow memory data; read held for a B; write merged into a buffered line; writeback buffer full; R beats of different IDs interleaved
@@ -161,6 +184,10 @@ Features
    * - Poison
      - ``errors``, ``poison_partial_write``
      - RPOISON on two words of a line; write-partial over poisoned snoop data; partial write merged into a poisoned buffered write
+     - listed
+   * - Writeback buffer merge
+     - ``wb_merge``
+     - write-partials with byte enables, a poisoned host writeback, a region writeback of its dirty bytes only and a write-partial over poisoned snoop data meet on one line behind a held AW; fewer AW transfers than writes in at least one group; every word's poison follows the merge rule
      - listed
    * - Request errors and drops
      - ``errors``, ``reset_first_cycle``
