@@ -37,6 +37,10 @@ Use cases
      - Random requests from the host and the regions on fixed seeds, random backpressure on every channel, 60-cycle memory; the second test runs all four regions. Every read matches the shadow memory and every request is answered once.
      - listed
    * -
+     - ``mixed_random_stalls``
+     - The same traffic on 256 shared lines against a memory with a fixed 60-cycle read latency, and every ready and memory response channel also stopping now and then for up to 60 cycles, so that the home's queues toward one port fill while the other ports keep running.
+     - listed (seed 1 is a known issue)
+   * -
      - ``ingress_rate``
      - One request per cycle taken while a general tracker is free, for a 48-request host burst and for a burst from all five sources.
      - listed

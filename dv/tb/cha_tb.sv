@@ -704,6 +704,7 @@ module cha_tb;
       "victim_back_to_back": test_victim_back_to_back();
       "victim_fifo_wait": test_victim_fifo_wait();
       "walk_spawn_race": test_walk_spawn_race();
+      "mixed_random_stalls": test_mixed_random_stalls();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

@@ -29,6 +29,9 @@ class cha_tb_host_agent;
   int unsigned dat_ready_pct = 100;
   // Most consecutive cycles a ready may stay low, 0 for no limit
   int unsigned ready_low_max = 0;
+  // Chance per cycle that a ready drops for a burst of 1 to burst_len cycles
+  int unsigned burst_pct = 0;
+  int unsigned burst_len = 0;
   int unsigned delay_min[NUM_KINDS];
   int unsigned delay_max[NUM_KINDS];
   bit hold[NUM_KINDS];

@@ -63,6 +63,9 @@ module cha_tb_memory
   int unsigned b_gap_pct = 0;
   // Most consecutive cycles a ready stays low or a due beat is held back, 0 for no limit
   int unsigned stall_max = 0;
+  // Chance per cycle that a channel stops for a burst of 1 to burst_len cycles
+  int unsigned burst_pct = 0;
+  int unsigned burst_len = 0;
   bit reorder = 1;
   bit interleave = 0;
   int unsigned rpoison_pct = 0;
@@ -90,20 +93,44 @@ module cha_tb_memory
   int unsigned w_low_run;
   int unsigned r_gap_run;
   int unsigned b_gap_run;
+  int unsigned ar_burst;
+  int unsigned aw_burst;
+  int unsigned w_burst;
+  int unsigned r_burst;
+  int unsigned b_burst;
 
-  // A random stall that ends once it has lasted stall_max cycles
-  function automatic bit stall(int unsigned percent, inout int unsigned run);
+  // Start a burst of stalls now and then
+  function automatic void maybe_burst(inout int unsigned burst);
+    if (burst_pct != 0 && chance(burst_pct)) burst = urange(1, burst_len);
+  endfunction
+
+  // A random stall that ends once it has lasted stall_max cycles, or a burst
+  function automatic bit stall(int unsigned percent, inout int unsigned run,
+                               inout int unsigned burst);
     bit stalled;
+    if (burst != 0) begin
+      burst--;
+      run++;
+      return 1;
+    end
     stalled = chance(percent) && !(stall_max != 0 && run >= stall_max);
     run = stalled ? run + 1 : 0;
+    maybe_burst(burst);
     return stalled;
   endfunction
 
-  // Random ready, forced high once it has been low for stall_max cycles
-  function automatic logic next_ready(int unsigned percent, inout int unsigned low_run);
+  // Random ready, forced high once it has been low for stall_max cycles, low in a burst
+  function automatic logic next_ready(int unsigned percent, inout int unsigned low_run,
+                                      inout int unsigned burst);
     logic ready;
+    if (burst != 0) begin
+      burst--;
+      low_run++;
+      return 1'b0;
+    end
     ready   = chance(percent) || (stall_max != 0 && low_run >= stall_max);
     low_run = ready ? 0 : low_run + 1;
+    maybe_burst(burst);
     return ready;
   endfunction
 
@@ -269,7 +296,7 @@ module cha_tb_memory
       end
       if (r_valid_o && !r_ready_i) begin
         r_valid_o <= 1'b1;
-      end else if (!stall(r_gap_pct, r_gap_run)) begin
+      end else if (!stall(r_gap_pct, r_gap_run, r_burst)) begin
         int pick;
         int count;
         pick  = -1;
@@ -323,7 +350,7 @@ module cha_tb_memory
       if (b_valid_o && !b_ready_i) begin
         b_valid_o <= 1'b1;
       end else if (writes.size() != 0 && writes[0].due <= cycle && !stall(
-              b_gap_pct, b_gap_run
+              b_gap_pct, b_gap_run, b_burst
           )) begin
         b_valid_o <= 1'b1;
         b_o.id <= AXI_WRITE_ID;
@@ -332,9 +359,9 @@ module cha_tb_memory
         b_valid_o <= 1'b0;
       end
 
-      ar_ready_o <= next_ready(ar_ready_pct, ar_low_run);
-      aw_ready_o <= next_ready(aw_ready_pct, aw_low_run);
-      w_ready_o  <= next_ready(w_ready_pct, w_low_run);
+      ar_ready_o <= next_ready(ar_ready_pct, ar_low_run, ar_burst);
+      aw_ready_o <= next_ready(aw_ready_pct, aw_low_run, aw_burst);
+      w_ready_o  <= next_ready(w_ready_pct, w_low_run, w_burst);
     end
   end
 

@@ -182,6 +182,7 @@ module cha_tb_monitor
     if (host_dat_in_valid && host_dat_in_ready)
       note($sformatf("host dat_in trk %0d beat %0d", host_dat_in.trk_id, host_dat_in.beat));
     for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (region_credit[r]) note($sformatf("r%0d credit", r));
       if (region_req_valid[r])
         note($sformatf(
              "r%0d req %s txn %0d line 0x%0h epoch %0d",

@@ -131,3 +131,49 @@
     quiet_knobs();
     flush_and_compare();
   endtask
+
+  // The host and all four regions at full rate against a 60-cycle memory, with random
+  // backpressure on every channel and now and then a stall of up to 60 cycles, so that
+  // the home's queues toward one port fill while the others keep running
+  task automatic test_mixed_random_stalls();
+    localparam int unsigned STALL_PCT = 1;
+    localparam int unsigned STALL_CYCLES = 60;
+    start();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+    noisy_knobs();
+    u_memory.read_jitter = 0;
+    host.burst_pct = STALL_PCT;
+    host.burst_len = STALL_CYCLES;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      region[r].burst_pct = STALL_PCT;
+      region[r].burst_len = STALL_CYCLES;
+    end
+    u_memory.burst_pct = STALL_PCT;
+    u_memory.burst_len = STALL_CYCLES;
+    host.pool = make_pool(256, 'h5000, 2048);
+    host.issue_pct = 100;
+    host.random_on = 1;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      region[r].pool = host.pool;
+      region[r].issue_pct = 100;
+      region[r].random_on = 1;
+    end
+    for (int chunk = 0; chunk < 20 && error_count == 0; chunk++) begin
+      tick(1000);
+      note($sformatf(
+           "%0d requests and %0d grants checked, %0d shadow writes",
+           ref_model.requests,
+           ref_model.grants_checked,
+           ref_model.shadow_writes
+           ));
+    end
+    host.burst_pct = 0;
+    for (int r = 0; r < NUM_REGIONS; r++) region[r].burst_pct = 0;
+    u_memory.burst_pct = 0;
+    quiet_knobs();
+    flush_and_compare();
+    if (host.issued < 100) fail($sformatf("the host issued only %0d requests", host.issued));
+    for (int r = 0; r < NUM_REGIONS; r++)
+      if (region[r].issued < 100)
+        fail($sformatf("region %0d issued only %0d requests", r, region[r].issued));
+  endtask

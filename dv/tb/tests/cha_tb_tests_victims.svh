@@ -461,7 +461,7 @@
     host.delay_min[KIND_SNOOP] = 16;
     host.delay_max[KIND_SNOOP] = 16;
     u_monitor.wait_reset();
-    foreach (burst[0][i]) begin
+    for (int i = 0; i < BURST; i++) begin
       if (i % 2 == 0) host_do(OP_READ_SHARED, burst[0][i]);
       else region_do((i / 2) % NUM_REGIONS, OP_READ_OWN, burst[0][i]);
     end
@@ -492,7 +492,7 @@
     u_monitor.wait_reset();
     taken_before = host_accepts;
     for (int r = 0; r < NUM_REGIONS; r++) taken_before += region[r].credit_pulses;
-    foreach (burst[1][i]) begin
+    for (int i = 0; i < BURST; i++) begin
       if (i % 2 == 0) host_do(OP_READ_SHARED, burst[1][i]);
       else region_do((i / 2) % NUM_REGIONS, OP_READ_OWN, burst[1][i]);
     end
@@ -504,7 +504,7 @@
       closed_run  = (host_req_valid && !host_req_ready) ? closed_run + 1 : 0;
     end
     answered = 0;
-    foreach (burst[1][i]) begin
+    for (int i = 0; i < BURST; i++) begin
       if (i % 2 == 0 && host.state_of(burst[1][i]) != HOST_I) answered++;
       if (i % 2 == 1 && region[(i/2)%NUM_REGIONS].state_of(burst[1][i]) != OWN_I) answered++;
     end
