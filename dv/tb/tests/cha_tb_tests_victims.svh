@@ -6,8 +6,9 @@
   localparam int unsigned FIFO_HOLD_TIMES = (NUM_GENERAL + NUM_VICTIMS - 1) / NUM_VICTIMS;
   localparam int unsigned VICTIM_WAIT_LIMIT = (FIFO_HOLD_TIMES + 1) * SLOT_HOLD_LIMIT;
 
-  // Backpressure on every channel, inside the requester and memory behaviour under
-  // which the specification states the victim bound
+  // Backpressure on every channel within the requester behaviour under which the
+  // specification states the victim bound. That bound also assumes a memory that takes
+  // every AR, AW and W at once, so the memory stalls of up to 4 cycles here are harsher.
   function automatic void bounded_noisy_knobs();
     noisy_knobs();
     host.ready_low_max = 4;
@@ -43,7 +44,7 @@
     end
   endtask
 
-  function automatic void print_victim_figures(longint unsigned cycles);
+  function automatic void print_victim_figures();
     note($sformatf(
          "%0d answers timed, %0d over 512 cycles, %0d over 1,024, %0d over 1,536; longest request latency %0d cycles",
          u_monitor.answers_timed,
@@ -68,7 +69,6 @@
     localparam int unsigned FILL_LIMIT = 60000;
     localparam int unsigned MEASURE_CYCLES = 40000;
     line_list_t pool;
-    int unsigned held;
     longint unsigned full_at;
     longint unsigned grants_at_full;
     longint unsigned victims_at_full;
@@ -100,13 +100,12 @@
     u_monitor.census_on = 1;
     u_monitor.wait_reset();
 
+    // The filter counts as full once an eighth of its lines have been victims
     note("filling the filter");
     full_at = 0;
     for (int waited = 0; waited < FILL_LIMIT && error_count == 0; waited += CHUNK / 5) begin
       tick(CHUNK / 5);
-      held = lines_held_now();
-      if (held + u_monitor.census_excess_max >= FILTER_LINES || u_monitor.victim_snoops >
-          FILTER_LINES / 8) begin
+      if (u_monitor.victim_snoops > FILTER_LINES / 8) begin
         full_at = cycle;
         break;
       end
@@ -152,7 +151,7 @@
          u_monitor.census_held_max,
          u_monitor.census_excess_max
          ));
-    print_victim_figures(cycle - full_at);
+    print_victim_figures();
     measure("allocation_rate", allocation_rate, "grants with data per cycle", "none, reported");
     measure("victim_rate", victim_rate, "victim snoops and recalls per cycle", "none, reported");
     if (u_monitor.data_grants < 2 * FILTER_LINES)
@@ -161,7 +160,8 @@
            u_monitor.data_grants,
            FILTER_LINES
            ));
-    if (u_monitor.victim_snoops == 0) fail("no victim snoop or recall seen: the filter never overflowed");
+    if (u_monitor.victim_snoops == 0)
+      fail("no victim snoop or recall seen: the filter never overflowed");
     if (u_monitor.wait_worst > VICTIM_WAIT_LIMIT)
       fail($sformatf(
            "a request waited %0d cycles beyond its line's predecessor, more than the %0d-cycle victim bound",
@@ -210,7 +210,8 @@
     wait_host_state(hosted, HOST_E);
     wait_host_state(blocker, HOST_E);
     if (host.last_grant_poison[hosted] != 8'b0000_1100)
-      fail($sformatf("RPOISON on words 2 and 3 reached the host as %b", host.last_grant_poison[hosted]));
+      fail($sformatf(
+           "RPOISON on words 2 and 3 reached the host as %b", host.last_grant_poison[hosted]));
     void'(host.store_mask(hosted, mask_of('0, '{0, 1, 2, 3})));
     void'(host.store(blocker));
 
@@ -335,7 +336,8 @@
   function automatic int unsigned recalls_of(int unsigned r, line_list_t lines);
     int unsigned count;
     count = 0;
-    foreach (lines[i]) if (region[r].snoops_seen.exists(lines[i])) count += region[r].snoops_seen[lines[i]];
+    foreach (lines[i])
+    if (region[r].snoops_seen.exists(lines[i])) count += region[r].snoops_seen[lines[i]];
     return count;
   endfunction
 
@@ -472,7 +474,7 @@
     end
     wait_idle("the first burst");
     note($sformatf("at most %0d victim snoops waiting for their answer at once", most_snoops));
-    print_victim_figures(0);
+    print_victim_figures();
     if (u_monitor.wait_worst > VICTIM_WAIT_LIMIT)
       fail($sformatf(
            "an allocation waited %0d cycles, more than the %0d-cycle victim bound",
