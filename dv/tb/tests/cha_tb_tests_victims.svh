@@ -186,7 +186,9 @@
     cha_line_t owned;
     cha_line_t deep;
     cha_line_t snooped;
-    cha_line_t blockers[3];
+    // Three writes ahead of the poisoned one, or as many as a small buffer holds
+    localparam int unsigned AHEAD = (WB_LINES > 3) ? 3 : WB_LINES - 1;
+    cha_line_t blockers[AHEAD];
     int unsigned writes;
     int unsigned aw_count;
     int unsigned merged;
@@ -278,7 +280,7 @@
     host_do(OP_READ_SHARED, owned);
     wait_idle("read back");
 
-    note("a poisoned writeback three entries behind the head of the buffer");
+    note($sformatf("a poisoned writeback %0d entries behind the head of the buffer", AHEAD));
     u_memory.inject_poison[deep] = 8'b0000_0010;
     host_do(OP_READ_UNIQUE, deep);
     foreach (blockers[i]) host_do(OP_READ_UNIQUE, blockers[i]);
@@ -287,7 +289,7 @@
     foreach (blockers[i]) void'(host.store(blockers[i]));
     u_memory.aw_ready_pct = 0;
     foreach (blockers[i]) host_do(OP_WRITEBACK, blockers[i]);
-    wait_idle("three writebacks onto a held AW");
+    wait_idle("writebacks onto a held AW");
     host_do(OP_WRITEBACK, deep);
     wait_idle("the poisoned writeback");
     region[1].wp_mask = mask_of('0, '{9});
