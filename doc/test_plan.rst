@@ -69,6 +69,10 @@ Use cases
      - The drain above while the three other regions run the mixed workload below. The drain must stay within 6,000 cycles and each other region must keep at least 60% of its unloaded throughput, in the same run.
      - listed
    * -
+     - ``drain_loaded_clean``
+     - The loaded drain with all 2,048 lines of region 0 clean, so the drain writes nothing to memory. Both targets must hold in the same run.
+     - listed
+   * -
      - ``drain_loaded_stress``
      - The same with the stress workload below. The throughput figure must hold, and the drain is reported against the memory write bandwidth bound that the test computes from its own unloaded write rate.
      - listed

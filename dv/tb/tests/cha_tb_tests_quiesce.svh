@@ -274,7 +274,7 @@
   // other regions is measured with the same workload unloaded and during the drain. The
   // stress workload alternates read-own and writeback, and its drain is reported against the
   // memory write bandwidth bound rather than the drain target.
-  task automatic test_drain_loaded(bit stress);
+  task automatic test_drain_loaded(bit stress, bit dirty = 1);
     localparam int unsigned LINES = 2048;
     localparam int unsigned WORK_LINES = 128;
     localparam int unsigned UNLOADED_CYCLES = 6000;
@@ -296,8 +296,8 @@
     start();
     quiet_knobs();
     for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
-    note("region 0 takes 2,048 lines and dirties them all");
-    fill_region(0, 'h10000, LINES);
+    note($sformatf("region 0 takes 2,048 lines, %s", dirty ? "all dirty" : "all clean"));
+    fill_region(0, 'h10000, LINES, dirty);
     for (int r = 1; r < NUM_REGIONS; r++)
       for (int i = 0; i < WORK_LINES; i++) work[r].push_back(line_at('h20000 + 'h1000 * r + i));
     if (!stress) begin
@@ -346,12 +346,14 @@
 
     // The drain's 4,096 beats and 60% of the others' own writes share one W beat a cycle
     w_bound = 2.0 * LINES / (1.0 - TARGET * w_unloaded);
-    measure("drain_w_bandwidth_bound", w_bound, "cycles", "lower bound from one W beat a cycle");
+    if (dirty)
+      measure("drain_w_bandwidth_bound", w_bound, "cycles", "lower bound from one W beat a cycle");
     if (stress) begin
       measure("drain_2048_lines_loaded_stress", real'(drain_cycles), "cycles",
               $sformatf("reported against the W bandwidth bound of %0.0f cycles", w_bound));
     end else begin
-      measure("drain_2048_lines_loaded", real'(drain_cycles), "cycles", "within 6,000 cycles");
+      measure(dirty ? "drain_2048_lines_loaded" : "drain_2048_clean_lines_loaded",
+              real'(drain_cycles), "cycles", "within 6,000 cycles");
       if (drain_cycles > DRAIN_TARGET)
         fail($sformatf("the loaded drain took %0d cycles", drain_cycles));
     end
