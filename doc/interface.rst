@@ -1198,8 +1198,10 @@ A read-own that the region sends after the walk has started is answered as
 usual, and the home then recalls its line. The recall is sent only after the
 region's completion acknowledge of that read-own has been taken, and only if the
 region still owns the line at that point. If another requester's request to the
-line was queued behind the read-own, that request recalls the line first and no
-second recall is sent. The same holds for a read-own to a set that the walk has
+line was queued behind the read-own, either that request or the home's own
+recall transaction may come first on the line, and the order is free. The region
+sees exactly one recall of the line either way, and when the home's recall comes
+first the other request then reads the line from memory. The same holds for a read-own to a set that the walk has
 not reached yet, and the region then sees one recall of the line, after its
 acknowledge. The walk does not start a second pass for these lines, so each
 read-own adds at most one recall round trip to the drain.
