@@ -7,6 +7,10 @@ rtl/ingress/cha_ingress.sv
 rtl/tracker/cha_tracker_pkg.sv
 rtl/tracker/cha_tracker_issue.sv
 rtl/tracker/cha_tracker_entry.sv
+rtl/tracker/cha_tracker_alloc.sv
+rtl/tracker/cha_tracker_lookup.sv
+rtl/tracker/cha_tracker_victim.sv
+rtl/tracker/cha_tracker_end.sv
 rtl/tracker/cha_tracker.sv
 rtl/snoop_filter/cha_sf_plru.sv
 rtl/snoop_filter/cha_sf_decide.sv

@@ -76,21 +76,12 @@ module cha_tracker
   output cha_err_rec_t                   trk_err_o
 );
 
-  localparam int unsigned GENERAL_IDX_W = (NUM_GENERAL > 1) ? $clog2(NUM_GENERAL) : 1;
-
   // Entry state
   cha_trk_entry_t [NUM_TRACKERS-1:0] entry_q;
-  logic           [NUM_TRACKERS-1:0] valid_vec;
-  logic           [NUM_TRACKERS-1:0] done_vec;
-  logic           [NUM_TRACKERS-1:0] walk_vec;
-  logic           [ NUM_GENERAL-1:0] lookup_pend_vec;
   logic           [NUM_TRACKERS-1:0] data_wait_vec;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      valid_vec[entry] = entry_q[entry].valid;
-      done_vec[entry] = entry_q[entry].done;
-      walk_vec[entry] = entry_q[entry].walk;
       data_wait_vec[entry] = entry_q[entry].data_wait;
     end
   end
@@ -174,277 +165,128 @@ module cha_tracker
     return port[REGION_W-1:0];
   endfunction
 
-  function automatic cha_trk_t first_set(logic [NUM_TRACKERS-1:0] vector);
-    cha_trk_t index;
-    index = '0;
-    for (int entry = NUM_TRACKERS - 1; entry >= 0; entry--) begin
-      if (vector[entry]) index = cha_trk_t'(entry);
+  // Requester failure by entry
+  logic [NUM_TRACKERS-1:0] requester_failed;
+  logic [NUM_TRACKERS-1:0] requester_failed_q;
+  logic [NUM_TRACKERS-1:0] requester_grace_over;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      requester_failed[entry] = port_failed[port_q[entry]];
+      requester_failed_q[entry] = port_failed_q[port_q[entry]];
+      requester_grace_over[entry] = port_grace_over[port_q[entry]];
     end
-    return index;
-  endfunction
+  end
 
-  // ---------------------------------------------------------------------------
-  // Allocation and insertion
-  // ---------------------------------------------------------------------------
-
+  // Allocation and line CAM. The free flag is read by the bound checker only.
+  // verilator lint_off UNUSEDSIGNAL
   logic                           alloc_ok_q;
+  // verilator lint_on UNUSEDSIGNAL
   cha_trk_t                       alloc_idx_q;
-  logic                           walk_turn_q;
-  logic                           ing_fire;
-  logic                           ing_drop;
   logic                           walk_fire;
-  logic                           insert_fire;
   logic                           insert_error;
-  logic                           insert_listed;
+  logic                           insert_lookup;
+  logic                           cam_hit;
+  logic        [NUM_TRACKERS-1:0] cam_match;
+  logic        [NUM_TRACKERS-1:0] insert_onehot;
   cha_line_t                      insert_line;
   cha_port_t                      insert_port;
   cha_opcode_e                    insert_opcode;
-  logic        [    TXN_ID_W-1:0] insert_txn_id;
   cha_region_t                    insert_region;
-  logic        [NUM_TRACKERS-1:0] insert_onehot;
-  logic        [NUM_TRACKERS-1:0] cam_match;
-  logic                           cam_hit;
-  logic                           insert_lookup;
-  logic        [NUM_TRACKERS-1:0] general_mask;
-  logic        [NUM_TRACKERS-1:0] free_next;
-
-  assign trk_ing_req_ready_c2_o = alloc_ok_q && !walk_turn_q;
-  assign trk_walk_spawn_ready_o = alloc_ok_q && walk_turn_q;
-  assign ing_fire = ing_trk_req_valid_c2_i && trk_ing_req_ready_c2_o;
-  assign walk_fire = walk_trk_spawn_valid_i && trk_walk_spawn_ready_o;
-  assign ing_drop = ing_fire && port_failed[ing_trk_req_c2_i.port];
-  assign insert_fire = (ing_fire && !ing_drop) || walk_fire;
-  assign insert_error = ing_fire && !ing_drop && (ing_trk_req_c2_i.error != ERR_NONE);
-  assign insert_listed = insert_fire && !insert_error;
-
-  // Select the inserted record by the registered turn
-  always_comb begin
-    if (walk_turn_q) begin
-      insert_line   = walk_trk_spawn_i.line;
-      insert_port   = region_port(walk_trk_spawn_i.region);
-      insert_opcode = OP_WALK;
-      insert_txn_id = '0;
-      insert_region = walk_trk_spawn_i.region;
-    end else begin
-      insert_line   = ing_trk_req_c2_i.line;
-      insert_port   = ing_trk_req_c2_i.port;
-      insert_opcode = ing_trk_req_c2_i.opcode;
-      insert_txn_id = ing_trk_req_c2_i.txn_id;
-      insert_region = '0;
-    end
-  end
-
-  always_comb begin
-    general_mask = '0;
-    general_mask[NUM_GENERAL-1:0] = '1;
-  end
-
-  assign insert_onehot = insert_fire ? (NUM_TRACKERS'(1) << alloc_idx_q) : '0;
-
-  // Find the tail of the line's wait list. An ending tail is left out, so the
-  // insertion becomes the head instead of waiting on an entry that never wakes it.
-  always_comb begin
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      cam_match[entry] = general_mask[entry] && entry_q[entry].valid && entry_q[entry].listed &&
-                         entry_q[entry].tail && !entry_q[entry].done && (line_q[entry] == insert_line);
-    end
-  end
-
-  assign cam_hit = insert_listed && (cam_match != '0);
-  assign insert_lookup = insert_listed && (cam_match == '0);
-
-  // Pick the next free general entry, counting this cycle's allocation and ends
-  assign free_next = general_mask & ((~valid_vec & ~insert_onehot) | done_vec);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_ok_q  <= 1'b1;
-      alloc_idx_q <= '0;
-      walk_turn_q <= 1'b0;
-    end else begin
-      alloc_ok_q  <= (free_next != '0);
-      alloc_idx_q <= first_set(free_next);
-      walk_turn_q <= walk_trk_spawn_valid_i && !walk_fire;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Victim allocation and search
-  // ---------------------------------------------------------------------------
-
   logic        [NUM_TRACKERS-1:0] victim_alloc;
   cha_port_t                      victim_port;
-  logic                           search_valid_q;
-  cha_victim_t                    search_slot_q;
-  cha_line_t                      search_line_q;
-  logic        [NUM_TRACKERS-1:0] search_match;
-  logic                           search_found;
-  cha_trk_t                       search_idx;
-  logic        [NUM_TRACKERS-1:0] victim_release;
 
-  always_comb begin
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      victim_alloc[entry] = (entry >= FIRST_VICTIM_TRK) && sf_trk_vic_valid_c6_i &&
-                            (FIRST_VICTIM_TRK + 32'(sf_trk_vic_c6_i.slot) == entry);
-    end
-  end
-
-  assign victim_port = sf_trk_vic_c6_i.host_present ? cha_port_t'(HOST_PORT) : region_port(
-    sf_trk_vic_c6_i.owner
+  cha_tracker_alloc u_alloc (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ing_trk_req_valid_c2_i(ing_trk_req_valid_c2_i),
+    .ing_trk_req_c2_i      (ing_trk_req_c2_i),
+    .trk_ing_req_ready_c2_o(trk_ing_req_ready_c2_o),
+    .walk_trk_spawn_valid_i(walk_trk_spawn_valid_i),
+    .walk_trk_spawn_i      (walk_trk_spawn_i),
+    .trk_walk_spawn_ready_o(trk_walk_spawn_ready_o),
+    .ing_port_failed_i     (port_failed[ing_trk_req_c2_i.port]),
+    .sf_trk_vic_valid_c6_i (sf_trk_vic_valid_c6_i),
+    .sf_trk_vic_c6_i       (sf_trk_vic_c6_i),
+    .entry_i               (entry_q),
+    .alloc_ok_q_o          (alloc_ok_q),
+    .alloc_idx_q_o         (alloc_idx_q),
+    .walk_fire_o           (walk_fire),
+    .insert_error_o        (insert_error),
+    .insert_lookup_o       (insert_lookup),
+    .cam_hit_o             (cam_hit),
+    .cam_match_o           (cam_match),
+    .insert_onehot_o       (insert_onehot),
+    .insert_line_o         (insert_line),
+    .insert_port_o         (insert_port),
+    .insert_opcode_o       (insert_opcode),
+    .insert_region_o       (insert_region),
+    .victim_alloc_o        (victim_alloc),
+    .victim_port_o         (victim_port),
+    .line_q_o              (line_q),
+    .port_q_o              (port_q),
+    .opcode_q_o            (opcode_q),
+    .txn_id_q_o            (txn_id_q),
+    .walk_region_q_o       (walk_region_q)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      search_valid_q <= 1'b0;
-      search_slot_q  <= '0;
-    end else begin
-      search_valid_q <= sf_trk_vic_valid_c6_i;
-      if (sf_trk_vic_valid_c6_i) begin
-        search_slot_q <= sf_trk_vic_c6_i.slot;
-      end
-    end
-  end
+  // Victim search
+  logic     [NUM_TRACKERS-1:0] search_done;
+  logic                        search_found;
+  cha_trk_t                    search_idx;
+  logic     [NUM_TRACKERS-1:0] victim_release;
 
-  always_ff @(posedge clk) begin
-    if (sf_trk_vic_valid_c6_i) begin
-      search_line_q <= sf_trk_vic_c6_i.line;
-    end
-  end
+  cha_tracker_victim u_victim (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sf_trk_vic_valid_c6_i(sf_trk_vic_valid_c6_i),
+    .sf_trk_vic_slot_c6_i (sf_trk_vic_c6_i.slot),
+    .sf_trk_vic_line_c6_i (sf_trk_vic_c6_i.line),
+    .entry_i              (entry_q),
+    .line_i               (line_q),
+    .search_done_o        (search_done),
+    .search_found_o       (search_found),
+    .search_idx_o         (search_idx),
+    .victim_release_o     (victim_release)
+  );
 
-  // Find the decided transaction on the victim line, one cycle after the record
-  always_comb begin
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      search_match[entry] = search_valid_q && general_mask[entry] && entry_q[entry].valid &&
-                            entry_q[entry].listed && entry_q[entry].decided && !entry_q[entry].done &&
-                            (line_q[entry] == search_line_q);
-    end
-  end
-
-  assign search_found = (search_match != '0);
-  assign search_idx   = first_set(search_match);
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      victim_release[entry] = entry_q[entry].victim_wait && done_vec[entry_q[entry].victim_wait_idx];
-    end
-  end
-
-  // Record fields
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      if (insert_onehot[entry]) begin
-        line_q[entry] <= insert_line;
-        port_q[entry] <= insert_port;
-        opcode_q[entry] <= insert_opcode;
-        txn_id_q[entry] <= insert_txn_id;
-        walk_region_q[entry] <= insert_region;
-      end else if ((entry >= FIRST_VICTIM_TRK) && sf_trk_vic_valid_c6_i &&
-                   (FIRST_VICTIM_TRK + 32'(sf_trk_vic_c6_i.slot) == entry)) begin
-        line_q[entry] <= sf_trk_vic_c6_i.line;
-        port_q[entry] <= victim_port;
-        opcode_q[entry] <= OP_NONE;
-        txn_id_q[entry] <= '0;
-        walk_region_q[entry] <= sf_trk_vic_c6_i.owner;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Lookup scheduling
-  // ---------------------------------------------------------------------------
+  logic [NUM_TRACKERS-1:0] lookup_load;
+  logic                    lookup_load_new;
 
-  logic                            lookup_valid_q;
-  cha_lookup_t                     lookup_q;
-  logic                            lookup_room;
-  logic        [  NUM_GENERAL-1:0] lookup_gnt;
-  logic        [GENERAL_IDX_W-1:0] lookup_gnt_idx;
-  logic                            lookup_gnt_valid;
-  logic                            lookup_load_pend;
-  logic                            lookup_block;
-  logic                            lookup_load_new;
-  logic        [ NUM_TRACKERS-1:0] lookup_load;
-  cha_trk_t                        lookup_pick;
-
-  // Send no lookup of an undecided request once its region has failed; it is dropped
-  always_comb begin
-    for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
-      lookup_pend_vec[entry] = entry_q[entry].lookup_pend &&
-                               !(!entry_q[entry].decided && !entry_q[entry].walk &&
-                                 (entry_q[entry].orphan || port_failed_q[port_q[entry]]));
-    end
-  end
-
-  // Hold back a pick whose region fails in this very cycle
-  assign lookup_block = !entry_q[lookup_pick].decided && !entry_q[lookup_pick].walk &&
-                        port_failed[port_q[lookup_pick]];
-  assign lookup_room = !lookup_valid_q || sf_trk_lkp_ready_c3_i;
-  assign lookup_load_pend = lookup_room && lookup_gnt_valid && !lookup_block;
-  assign lookup_load_new = lookup_room && !lookup_gnt_valid && insert_lookup;
-  assign lookup_pick = cha_trk_t'(lookup_gnt_idx);
-
-  cha_rr_arb #(
-    .N(NUM_GENERAL)
-  ) u_lookup_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req_i      (lookup_pend_vec[NUM_GENERAL-1:0]),
-    .advance_i  (lookup_room),
-    .gnt_o      (lookup_gnt),
-    .gnt_idx_o  (lookup_gnt_idx),
-    .gnt_valid_o(lookup_gnt_valid)
+  cha_tracker_lookup u_lookup (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .entry_i              (entry_q),
+    .line_i               (line_q),
+    .port_i               (port_q),
+    .opcode_i             (opcode_q),
+    .walk_region_i        (walk_region_q),
+    .requester_failed_q_i (requester_failed_q),
+    .requester_failed_i   (requester_failed),
+    .insert_lookup_i      (insert_lookup),
+    .insert_onehot_i      (insert_onehot),
+    .alloc_idx_i          (alloc_idx_q),
+    .walk_fire_i          (walk_fire),
+    .insert_line_i        (insert_line),
+    .insert_port_i        (insert_port),
+    .insert_opcode_i      (insert_opcode),
+    .insert_region_i      (insert_region),
+    .trk_sf_lkp_valid_c3_o(trk_sf_lkp_valid_c3_o),
+    .trk_sf_lkp_c3_o      (trk_sf_lkp_c3_o),
+    .sf_trk_lkp_ready_c3_i(sf_trk_lkp_ready_c3_i),
+    .lookup_load_o        (lookup_load),
+    .lookup_load_new_o    (lookup_load_new)
   );
 
-  always_comb begin
-    lookup_load = '0;
-    if (lookup_load_pend) lookup_load[NUM_GENERAL-1:0] = lookup_gnt;
-    if (lookup_load_new) lookup_load = insert_onehot;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid_q <= 1'b0;
-    end else if (lookup_room) begin
-      lookup_valid_q <= lookup_load_pend || lookup_load_new;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_load_pend) begin
-      lookup_q.trk <= lookup_pick;
-      lookup_q.kind <= entry_q[lookup_pick].walk ? LKP_WALK :
-                       entry_q[lookup_pick].replay ? LKP_REPLAY : LKP_NEW;
-      lookup_q.opcode <= entry_q[lookup_pick].evict_busy ? OP_EVICT : opcode_q[lookup_pick];
-      lookup_q.port <= port_q[lookup_pick];
-      lookup_q.walk_region <= walk_region_q[lookup_pick];
-      lookup_q.line <= line_q[lookup_pick];
-    end else if (lookup_load_new) begin
-      lookup_q.trk <= alloc_idx_q;
-      lookup_q.kind <= walk_fire ? LKP_WALK : LKP_NEW;
-      lookup_q.opcode <= insert_opcode;
-      lookup_q.port <= insert_port;
-      lookup_q.walk_region <= insert_region;
-      lookup_q.line <= insert_line;
-    end
-  end
-
-  assign trk_sf_lkp_valid_c3_o = lookup_valid_q;
-  assign trk_sf_lkp_c3_o = lookup_q;
-
-  // ---------------------------------------------------------------------------
-  // Decisions and wakes
-  // ---------------------------------------------------------------------------
-
+  // Decisions
   cha_decision_t                    decision;
   logic          [NUM_TRACKERS-1:0] decision_hit;
-  logic          [NUM_TRACKERS-1:0] wake_hit;
-  logic                             victim_free_valid_q;
-  cha_victim_t                      victim_free_slot_q;
 
   assign decision = sf_trk_dec_c6_i;
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
       decision_hit[entry] = sf_trk_dec_valid_c6_i && (decision.trk == cha_trk_t'(entry));
-      wake_hit[entry] = sf_trk_wake_valid_q_i && (sf_trk_wake_trk_q_i == cha_trk_t'(entry));
     end
   end
 
@@ -672,98 +514,31 @@ module cha_tracker
   assign trk_err_valid_o = err_valid_q;
   assign trk_err_o = err_q;
 
-  // ---------------------------------------------------------------------------
-  // End of a transaction
-  // ---------------------------------------------------------------------------
+  // Ends and wakes
+  logic        [NUM_TRACKERS-1:0] end_grant;
+  logic        [NUM_TRACKERS-1:0] list_wake;
+  logic        [NUM_TRACKERS-1:0] wake_hit;
+  logic                           victim_free_valid_q;
+  cha_victim_t                    victim_free_slot_q;
 
-  logic [ NUM_TRACKERS-1:0] end_ready;
-  logic [ NUM_TRACKERS-1:0] end_grant;
-  logic [  NUM_GENERAL-1:0] walk_end_gnt;
-  logic [GENERAL_IDX_W-1:0] walk_end_idx_unused;
-  logic                     walk_end_valid;
-  logic [  NUM_VICTIMS-1:0] victim_end_gnt;
-  logic [     VICTIM_W-1:0] victim_end_idx;
-  logic                     victim_end_valid;
-  logic                     walk_done_q;
-  logic [ NUM_TRACKERS-1:0] list_wake;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      end_ready[entry] = entry_q[entry].valid && !entry_q[entry].done &&
-                         (entry_q[entry].decided || entry_q[entry].error) && snoops_done[entry] &&
-                         reads_done[entry] && !entry_q[entry].datareq_pend && !entry_q[entry].data_pend &&
-                         !entry_q[entry].comp_pend && !entry_q[entry].data_wait && !entry_q[entry].write_pend &&
-                         !entry_q[entry].write_out && !entry_q[entry].ack_wait && !entry_q[entry].lookup_busy &&
-                         !entry_q[entry].lookup_pend && !entry_q[entry].evict_pend &&
-                         !entry_q[entry].evict_busy &&
-                         !entry_q[entry].victim_search && !entry_q[entry].victim_wait;
-    end
-  end
-
-  // One walk end and one victim end a cycle, because each reports on a single pulse
-  cha_rr_arb #(
-    .N(NUM_GENERAL)
-  ) u_walk_end_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .req_i      (end_ready[NUM_GENERAL-1:0] & walk_vec[NUM_GENERAL-1:0]),
-    .advance_i  (1'b1),
-    .gnt_o      (walk_end_gnt),
-    .gnt_idx_o  (walk_end_idx_unused),
-    .gnt_valid_o(walk_end_valid)
+  cha_tracker_end u_end (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .entry_i                  (entry_q),
+    .snoops_done_i            (snoops_done),
+    .reads_done_i             (reads_done),
+    .sf_trk_wake_valid_q_i    (sf_trk_wake_valid_q_i),
+    .sf_trk_wake_trk_q_i      (sf_trk_wake_trk_q_i),
+    .end_grant_o              (end_grant),
+    .list_wake_o              (list_wake),
+    .wake_hit_o               (wake_hit),
+    .trk_walk_spawn_done_o    (trk_walk_spawn_done_o),
+    .trk_sf_vic_free_valid_q_o(victim_free_valid_q),
+    .trk_sf_vic_free_slot_q_o (victim_free_slot_q)
   );
 
-  if (NUM_VICTIMS > 1) begin : g_victim_end_arb
-    cha_rr_arb #(
-      .N(NUM_VICTIMS)
-    ) u_victim_end_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK]),
-      .advance_i  (1'b1),
-      .gnt_o      (victim_end_gnt),
-      .gnt_idx_o  (victim_end_idx),
-      .gnt_valid_o(victim_end_valid)
-    );
-  end else begin : g_victim_end_single
-    assign victim_end_gnt   = end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK];
-    assign victim_end_idx   = '0;
-    assign victim_end_valid = end_ready[FIRST_VICTIM_TRK];
-  end
-
-  always_comb begin
-    end_grant = end_ready & general_mask & ~walk_vec;
-    end_grant[NUM_GENERAL-1:0] = end_grant[NUM_GENERAL-1:0] | walk_end_gnt;
-    end_grant[NUM_TRACKERS-1:FIRST_VICTIM_TRK] = victim_end_gnt;
-  end
-
-  // Wake the successor of every entry that ends
-  always_comb begin
-    list_wake = '0;
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      if (entry_q[entry].done && entry_q[entry].listed && !entry_q[entry].tail) begin
-        list_wake[entry_q[entry].next] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_done_q <= 1'b0;
-      victim_free_valid_q <= 1'b0;
-      victim_free_slot_q <= '0;
-    end else begin
-      walk_done_q <= walk_end_valid;
-      victim_free_valid_q <= victim_end_valid;
-      if (victim_end_valid) begin
-        victim_free_slot_q <= cha_victim_t'(victim_end_idx);
-      end
-    end
-  end
-
-  assign trk_walk_spawn_done_o = walk_done_q;
   assign trk_sf_vic_free_valid_q_o = victim_free_valid_q;
-  assign trk_sf_vic_free_slot_q_o = victim_free_slot_q;
+  assign trk_sf_vic_free_slot_q_o  = victim_free_slot_q;
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -788,7 +563,7 @@ module cha_tracker
       .victim_alloc_i(victim_alloc[entry]),
       .victim_snoop_i(sf_trk_vic_c6_i.host_present || sf_trk_vic_c6_i.owner_valid),
       .victim_port_i(victim_port),
-      .search_done_i(search_valid_q && (FIRST_VICTIM_TRK + 32'(search_slot_q) == entry)),
+      .search_done_i(search_done[entry]),
       .search_found_i(search_found),
       .search_idx_i(search_idx),
       .victim_release_i(victim_release[entry]),
@@ -813,8 +588,8 @@ module cha_tracker
       .write_load_i(write_load[entry]),
       .write_done_i(mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))),
       .ack_i(ack_hit[entry]),
-      .requester_failed_i(port_failed[port_q[entry]]),
-      .requester_grace_over_i(port_grace_over[port_q[entry]]),
+      .requester_failed_i(requester_failed[entry]),
+      .requester_grace_over_i(requester_grace_over[entry]),
       .snoop_target_failed_i(port_failed[entry_q[entry].snoop_port]),
       .end_i(end_grant[entry]),
       .entry_o(entry_q[entry])

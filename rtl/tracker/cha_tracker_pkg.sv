@@ -47,4 +47,14 @@ package cha_tracker_pkg;
     cha_trk_t         victim_wait_idx;
   } cha_trk_entry_t;
 
+  // Lowest set bit of a tracker vector, zero if none
+  function automatic cha_trk_t first_set(logic [NUM_TRACKERS-1:0] vector);
+    cha_trk_t index;
+    index = '0;
+    for (int entry = NUM_TRACKERS - 1; entry >= 0; entry--) begin
+      if (vector[entry]) index = cha_trk_t'(entry);
+    end
+    return index;
+  endfunction
+
 endpackage

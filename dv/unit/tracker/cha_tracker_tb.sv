@@ -1373,8 +1373,9 @@ module cha_tracker_tb;
     end
     if (!trk_ing_req_ready_c2 && !trk_walk_spawn_ready) fail("tracker not free after the drain");
     if (!dut.alloc_ok_q) fail("no free entry after the drain");
-    if (dut.valid_vec != '0)
-      fail($sformatf("entries %h still held after the drain", dut.valid_vec));
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      if (dut.entry_q[entry].valid) fail($sformatf("entry %0d still held after the drain", entry));
+    end
 
     $display("requests %0d, conflicts %0d, error requests %0d, walks %0d", allocations,
              count_conflict, count_error_req, walks_spawned);
