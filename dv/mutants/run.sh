@@ -55,6 +55,27 @@ hits = [n + 1 for n, text in enumerate(lines) if text == os.environ["OLD_TEXT"]]
 print(hits[0] if len(hits) == 1 else "")' "$copy/$file")
     [ -n "$found" ] && line=$found
   fi
+  # Follow a line that a split moved to another file of the same folder, if the text is
+  # there exactly once among those files
+  if [ ! -f "$copy/$file" ] || [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+    local moved
+    moved=$(OLD_TEXT=$old python3 -c 'import os, sys
+copy, file = sys.argv[1], sys.argv[2]
+folder = os.path.dirname(file)
+hits = []
+for name in sorted(os.listdir(os.path.join(copy, folder))):
+    other = os.path.join(folder, name)
+    if other == file or not os.path.isfile(os.path.join(copy, other)):
+        continue
+    lines = open(os.path.join(copy, other)).read().split("\n")
+    hits += [(other, n + 1) for n, text in enumerate(lines) if text == os.environ["OLD_TEXT"]]
+print("%s %d" % hits[0] if len(hits) == 1 else "")' "$copy" "$file")
+    if [ -n "$moved" ]; then
+      echo "$id: line moved to ${moved% *} line ${moved#* }"
+      file=${moved% *}
+      line=${moved#* }
+    fi
+  fi
   if [ ! -f "$copy/$file" ] || [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     verdict="line-gone"
   else
