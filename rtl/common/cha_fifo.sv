@@ -19,7 +19,7 @@ module cha_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T storage_q [DEPTH];
+  T storage_q[DEPTH];
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
@@ -27,8 +27,20 @@ module cha_fifo #(
   logic pop_fire;
 
   assign push_ready_o = (count_q != COUNT_W'(DEPTH));
-  assign pop_valid_o = (count_q != '0);
-  assign pop_data_o = storage_q[read_ptr_q];
+  assign pop_valid_o  = (count_q != '0);
+
+  // Read the head as an AND-OR over the entries, so that a pointer value past the last
+  // entry of a depth that is not a power of two reads zero
+  logic [$bits(T)-1:0] head_bits;
+
+  always_comb begin
+    head_bits = '0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      head_bits = head_bits | ({$bits(T) {read_ptr_q == PTR_W'(entry)}} & storage_q[entry]);
+    end
+  end
+
+  assign pop_data_o = T'(head_bits);
   assign count_o = count_q;
   assign push_fire = push_valid_i && push_ready_o;
   assign pop_fire = pop_valid_o && pop_ready_i;

@@ -62,8 +62,11 @@ module cha_sf_victims
 
   assign vic_hit_c4_o = |line_hit;
 
-  // Check that a parking slot still holds its line
-  assign park_ok_c5_o = slot_valid_q[park_slot_c5_i]
+  // Check that a parking slot still holds its line; slot numbers past the last slot read as empty
+  logic [2**VICTIM_W-1:0] slot_held;
+
+  assign slot_held = (2 ** VICTIM_W)'(slot_valid_q);
+  assign park_ok_c5_o = slot_held[park_slot_c5_i]
       && !(free_valid_q_i && (free_slot_q_i == park_slot_c5_i));
 
   // Pick a slot for an allocation

@@ -93,22 +93,28 @@ module cha_tracker
   logic        [NUM_TRACKERS-1:0][TXN_ID_W-1:0] txn_id_q;
   cha_region_t [NUM_TRACKERS-1:0]               walk_region_q;
 
-  // Port status
-  logic        [   NUM_PORTS-1:0]               port_failed;
-  logic        [   NUM_PORTS-1:0]               port_is_region;
-  logic        [   NUM_PORTS-1:0]               snoop_port_ok;
-  logic        [   NUM_PORTS-1:0]               response_port_ok;
+  // Port status, sized to every value of a port number so that no index passes the end
+  localparam int unsigned PORT_SPACE = 2 ** PORT_W;
 
-  assign port_is_region = {1'b0, {NUM_REGIONS{1'b1}}};
-  assign port_failed = {1'b0, rcm_trk_failed_i};
+  logic [PORT_SPACE-1:0] port_failed;
+  logic [PORT_SPACE-1:0] port_is_region;
+  logic [PORT_SPACE-1:0] snoop_room;
+  logic [PORT_SPACE-1:0] response_room;
+  logic [PORT_SPACE-1:0] snoop_port_ok;
+  logic [PORT_SPACE-1:0] response_port_ok;
+
+  assign port_is_region = PORT_SPACE'({NUM_REGIONS{1'b1}});
+  assign port_failed = PORT_SPACE'(rcm_trk_failed_i);
+  assign snoop_room = PORT_SPACE'(snp_trk_port_ready_i);
+  assign response_room = PORT_SPACE'(rsp_trk_port_ready_i);
 
   // Schedulers pick with the port status of the cycle before and check the
   // current one at the output, which keeps the neighbours off the pick path
-  logic [NUM_PORTS-1:0] port_failed_q;
-  logic [NUM_PORTS-1:0] snoop_ready_q;
-  logic [NUM_PORTS-1:0] response_ready_q;
-  logic [NUM_PORTS-1:0] snoop_pick_ok;
-  logic [NUM_PORTS-1:0] response_pick_ok;
+  logic [PORT_SPACE-1:0] port_failed_q;
+  logic [PORT_SPACE-1:0] snoop_ready_q;
+  logic [PORT_SPACE-1:0] response_ready_q;
+  logic [PORT_SPACE-1:0] snoop_pick_ok;
+  logic [PORT_SPACE-1:0] response_pick_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,8 +123,8 @@ module cha_tracker
       response_ready_q <= '0;
     end else begin
       port_failed_q <= port_failed;
-      snoop_ready_q <= snp_trk_port_ready_i;
-      response_ready_q <= rsp_trk_port_ready_i;
+      snoop_ready_q <= snoop_room;
+      response_ready_q <= response_room;
     end
   end
 
@@ -128,7 +134,7 @@ module cha_tracker
   localparam int unsigned FAIL_AGE_W = $clog2(FAIL_GRACE + 1);
 
   logic [NUM_REGIONS-1:0][FAIL_AGE_W-1:0] fail_age_q;
-  logic [  NUM_PORTS-1:0]                 port_grace_over;
+  logic [ PORT_SPACE-1:0]                 port_grace_over;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,8 +161,8 @@ module cha_tracker
   assign snoop_pick_ok = snoop_ready_q & ~port_failed_q;
   assign response_pick_ok = response_ready_q & ~port_failed_q;
 
-  assign snoop_port_ok = snp_trk_port_ready_i & ~port_failed;
-  assign response_port_ok = rsp_trk_port_ready_i & ~port_failed;
+  assign snoop_port_ok = snoop_room & ~port_failed;
+  assign response_port_ok = response_room & ~port_failed;
 
   // Region number of a region port; callers check the port is a region
   function automatic cha_region_t port_region(cha_port_t port);
@@ -633,7 +639,7 @@ module cha_tracker
                                     port_is_region[port_q[entry]] && !entry_q[entry].orphan &&
                                     (entry_q[entry].data_wait || ack_armed[entry] ||
                                      (response_ready[entry] &&
-                                      !rsp_trk_port_ready_i[port_q[entry]]));
+                                      !response_room[port_q[entry]]));
       trk_snp_wait_region_o[entry] = port_region(port_q[entry]);
     end
   end

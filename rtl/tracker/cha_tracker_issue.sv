@@ -25,7 +25,7 @@ module cha_tracker_issue #(
   T                 data_q;
   logic [    N-1:0] pick_req;
   logic [    N-1:0] pick_gnt;
-  logic [IDX_W-1:0] pick_idx;
+  logic [IDX_W-1:0] pick_idx_unused;
   logic             pick_valid;
   logic             hold_reg;
   logic             hold_inject;
@@ -40,11 +40,21 @@ module cha_tracker_issue #(
     .req_i      (pick_req),
     .advance_i  (load_pick),
     .gnt_o      (pick_gnt),
-    .gnt_idx_o  (pick_idx),
+    .gnt_idx_o  (pick_idx_unused),
     .gnt_valid_o(pick_valid)
   );
 
   assign load_o = load_pick ? pick_gnt : '0;
+
+  // Select the payload as an AND-OR with the one-hot grant, which never points past the end
+  logic [$bits(T)-1:0] pick_bits;
+
+  always_comb begin
+    pick_bits = '0;
+    for (int unsigned index = 0; index < N; index++) begin
+      pick_bits = pick_bits | ({$bits(T) {pick_gnt[index]}} & payload_i[index]);
+    end
+  end
 
   if (HOLD) begin : g_hold
     logic inject_present;
@@ -96,7 +106,7 @@ module cha_tracker_issue #(
     if (hold_inject) begin
       data_q <= inject_i;
     end else if (load_pick) begin
-      data_q <= payload_i[pick_idx];
+      data_q <= T'(pick_bits);
     end
   end
 
