@@ -290,6 +290,10 @@
           u_memory.inject_rresp_beats[names[words[2]]] = BEATS'(1) << words[3].atoi();
         else if (words[1] == "bresp_error" && names.exists(words[2]))
           u_memory.inject_bresp[names[words[2]]] = 1;
+        else if ((words[1] == "stall" || words[1] == "unstall") && words[2] == "writes") begin
+          u_memory.aw_ready_pct = (words[1] == "stall") ? 0 : 100;
+          u_memory.w_ready_pct  = (words[1] == "stall") ? 0 : 100;
+        end
         else why = "unknown memory knob or line";
       end else if (words[0] == "wait_snoop" || words[0] == "wait_state") begin
         agent = parse_agent(words[1]);
@@ -326,7 +330,10 @@
           if (agent == HOST_PORT) host.rsp_ready_pct = (words[1] == "hold") ? 0 : 100;
           else region[agent].rsp_ready_pct = (words[1] == "hold") ? 0 : 100;
         end else if (words[1] == "stall" || words[1] == "unstall") begin
-          if (words[2] != "snoop") why = "only snoops can be stalled";
+          if (words[2] == "data") begin
+            if (agent == HOST_PORT) host.dat_ready_pct = (words[1] == "stall") ? 0 : 100;
+            else region[agent].dat_ready_pct = (words[1] == "stall") ? 0 : 100;
+          end else if (words[2] != "snoop") why = "only snoops and data can be stalled";
           else if (agent == HOST_PORT) host.snp_ready_pct = (words[1] == "stall") ? 0 : 100;
           else region[agent].snp_ready_pct = (words[1] == "stall") ? 0 : 100;
         end else if (words[1] == "hold" || words[1] == "release") begin
