@@ -33,6 +33,9 @@ module cha_response
   input  logic     [NUM_PORTS-1:0] port_dat_ready_i,
   output cha_dat_t [NUM_PORTS-1:0] port_dat_o,
 
+  // Data beats that a region port accepted, by slot
+  output logic [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q_o,
+
   // Region state
   input  cha_region_state_e [NUM_REGIONS-1:0] rcm_rsp_state_i,
   output logic              [NUM_REGIONS-1:0] rsp_rcm_idle_o
@@ -104,6 +107,8 @@ module cha_response
   logic         [NUM_PORTS-1:0] data_valid;
   logic         [NUM_PORTS-1:0] data_push;
   logic         [NUM_PORTS-1:0] beats_pending;
+  logic         [NUM_PORTS-1:0] data_sent;
+  cha_trk_t     [NUM_PORTS-1:0] data_sent_slot;
   out_beat_t                    return_beat;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -197,6 +202,8 @@ module cha_response
     // Queue outbound data beats
     assign data_push[port] = return_here && (return_cmd_q.error || dbuf_rsp_rd_data_valid_i);
     assign data_fire = port_dat_valid_o[port] && port_dat_ready_i[port];
+    assign data_sent[port] = data_fire;
+    assign data_sent_slot[port] = data_head.slot;
 
     cha_fifo #(
       .T    (out_beat_t),
@@ -318,6 +325,28 @@ module cha_response
       return_beat.data   = dbuf_rsp_rd_data_i.data;
     end
   end
+
+  // Report the slots whose data a region took, so that a failure can tell a line the region
+  // received from one still queued here
+  logic [NUM_TRACKERS-1:0] dat_sent;
+  logic [NUM_TRACKERS-1:0] dat_sent_q;
+
+  always_comb begin
+    dat_sent = '0;
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      if (data_sent[region]) dat_sent[data_sent_slot[region]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_sent_q <= '0;
+    end else begin
+      dat_sent_q <= dat_sent;
+    end
+  end
+
+  assign rsp_trk_dat_sent_q_o = dat_sent_q;
 
   // Report idle regions
   always_comb begin

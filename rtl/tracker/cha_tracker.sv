@@ -59,9 +59,10 @@ module cha_tracker
   input  cha_trk_t         mem_trk_wr_done_slot_i,
 
   // Response unit
-  output logic                         trk_rsp_cmd_valid_o,
-  output cha_rsp_cmd_t                 trk_rsp_cmd_o,
-  input  logic         [NUM_PORTS-1:0] rsp_trk_port_ready_i,
+  output logic                            trk_rsp_cmd_valid_o,
+  output cha_rsp_cmd_t                    trk_rsp_cmd_o,
+  input  logic         [   NUM_PORTS-1:0] rsp_trk_port_ready_i,
+  input  logic         [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q_i,
 
   // Walk
   input  logic       walk_trk_spawn_valid_i,
@@ -589,6 +590,7 @@ module cha_tracker
       .read_done_i(read_done[entry]),
       .response_take_i(response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
       .response_kind_i(trk_rsp_cmd_o.kind),
+      .data_sent_i(rsp_trk_dat_sent_q_i[entry]),
       .beat_i(dbuf_trk_beat_valid_q_i && (dbuf_trk_beat_slot_q_i == cha_trk_t'(entry))),
       .beat_num_i(dbuf_trk_beat_num_q_i),
       .write_load_i(write_load[entry]),

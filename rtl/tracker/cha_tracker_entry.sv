@@ -49,6 +49,7 @@ module cha_tracker_entry
   input  logic                        read_done_i,
   input  logic                        response_take_i,
   input  cha_rsp_kind_e               response_kind_i,
+  input  logic                        data_sent_i,
   input  logic                        beat_i,
   input  logic           [BEAT_W-1:0] beat_num_i,
   input  logic                        write_load_i,
@@ -247,6 +248,11 @@ module cha_tracker_entry
       endcase
     end
 
+    // Data beat taken by the requester's port
+    if (data_sent_i) begin
+      entry_d.data_sent = 1'b1;
+    end
+
     // Requester data beats
     if (entry_q.data_wait && beat_i) begin
       entry_d.beats[beat_num_i] = 1'b1;
@@ -293,15 +299,19 @@ module cha_tracker_entry
 
     // Data beats and acknowledges that reached the port before the failure are
     // still on their way for a few cycles, so wait for them first. Missing write
-    // data then poisons the line, and a read-own whose data went out without an
-    // acknowledge writes the line poisoned and clears the ownership.
+    // data then poisons the line, and a read-own whose data the region took
+    // without an acknowledge writes the line poisoned and clears the ownership.
+    // A read-own whose data was still queued in the response unit only clears
+    // the ownership, because the region never held the line.
     if (entry_d.orphan && requester_grace_over_i) begin
       if (entry_d.data_wait) begin
         entry_d.poison = 1'b1;
       end
       if (read_own_i && entry_d.ack_wait) begin
-        entry_d.poison = 1'b1;
-        entry_d.write_pend = 1'b1;
+        if (entry_d.data_sent) begin
+          entry_d.poison = 1'b1;
+          entry_d.write_pend = 1'b1;
+        end
         entry_d.evict_pend = 1'b1;
       end
       entry_d.data_wait = 1'b0;

@@ -26,6 +26,7 @@ package cha_tracker_pkg;
     logic             datareq_pend;
     logic             data_pend;
     logic             comp_pend;
+    logic             data_sent;
     logic             data_wait;
     logic             write_pend;
     logic             write_out;

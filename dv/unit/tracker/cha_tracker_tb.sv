@@ -46,6 +46,9 @@ module cha_tracker_tb;
     bit                           no_lookup;
     bit                           ack_lost;
     bit                           ack_in_flight;
+    bit                           data_taken;
+    bit                           take_in_flight;
+    bit                           rewrite_owed;
     int unsigned                  beats_in_flight;
     bit                           evict_owed;
     bit                           evict_started;
@@ -131,6 +134,7 @@ module cha_tracker_tb;
   logic                                trk_rsp_cmd_valid;
   cha_rsp_cmd_t                        trk_rsp_cmd;
   logic             [   NUM_PORTS-1:0] rsp_trk_port_ready;
+  logic             [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q;
   logic                                walk_trk_spawn_valid;
   cha_spawn_t                          walk_trk_spawn;
   logic                                trk_walk_spawn_ready;
@@ -187,6 +191,7 @@ module cha_tracker_tb;
     .trk_rsp_cmd_valid_o      (trk_rsp_cmd_valid),
     .trk_rsp_cmd_o            (trk_rsp_cmd),
     .rsp_trk_port_ready_i     (rsp_trk_port_ready),
+    .rsp_trk_dat_sent_q_i     (rsp_trk_dat_sent_q),
     .walk_trk_spawn_valid_i   (walk_trk_spawn_valid),
     .walk_trk_spawn_i         (walk_trk_spawn),
     .trk_walk_spawn_ready_o   (trk_walk_spawn_ready),
@@ -202,25 +207,26 @@ module cha_tracker_tb;
   int unsigned errors;
   int unsigned next_id;
   int unsigned issued_requests;
-  cha_line_t   lines             [   NUM_LINES];
-  txn_c        line_queue        [   NUM_LINES] [$];
-  txn_c        line_last         [   NUM_LINES];
-  txn_c        error_queue       [           $];
-  txn_c        trk_owner         [NUM_TRACKERS];
-  txn_c        all_txns          [           $];
-  victim_c     victims           [ NUM_VICTIMS];
-  int unsigned victim_free_cycle [ NUM_VICTIMS];
-  bit          read_issued       [NUM_TRACKERS];
+  cha_line_t   lines              [   NUM_LINES];
+  txn_c        line_queue         [   NUM_LINES] [$];
+  txn_c        line_last          [   NUM_LINES];
+  txn_c        error_queue        [           $];
+  txn_c        trk_owner          [NUM_TRACKERS];
+  txn_c        all_txns           [           $];
+  victim_c     victims            [ NUM_VICTIMS];
+  int unsigned victim_free_cycle  [ NUM_VICTIMS];
+  bit          read_issued        [NUM_TRACKERS];
   txn_c        ing_pending;
   txn_c        alloc_pending;
   txn_c        walk_pending;
-  event_t      decision_pipe     [           $];
-  event_t      wake_events       [           $];
-  event_t      snoop_events      [           $];
-  event_t      read_events       [           $];
-  event_t      write_events      [           $];
-  event_t      beat_events       [           $];
-  event_t      ack_events        [           $];
+  event_t      decision_pipe      [           $];
+  event_t      wake_events        [           $];
+  event_t      snoop_events       [           $];
+  event_t      read_events        [           $];
+  event_t      write_events       [           $];
+  event_t      beat_events        [           $];
+  event_t      ack_events         [           $];
+  event_t      take_events        [           $];
   int unsigned bogus_acks;
   int unsigned error_records;
   int unsigned walks_spawned;
@@ -258,6 +264,8 @@ module cha_tracker_tb;
   int unsigned count_in_flight;
   int unsigned count_evict;
   int unsigned count_cancel;
+  int unsigned count_untaken;
+  int unsigned count_rewrite_wait;
 
   function automatic void fail(string message);
     errors++;
@@ -548,6 +556,9 @@ module cha_tracker_tb;
       mem_trk_wr_done_slot = cha_trk_t'(item.trk);
       if (item.trk >= FIRST_VICTIM_TRK) begin
         victims[item.trk-FIRST_VICTIM_TRK].write_done = 1'b1;
+      end else if (trk_owner[item.trk].rewrite_owed) begin
+        trk_owner[item.trk].rewrite_owed = 1'b0;
+        trk_owner[item.trk].write_sent   = 1'b0;
       end else begin
         trk_owner[item.trk].write_done = 1'b1;
         update_complete(trk_owner[item.trk]);
@@ -556,6 +567,17 @@ module cha_tracker_tb;
 
     // Response unit room
     for (int unsigned port = 0; port < NUM_PORTS; port++) rsp_trk_port_ready[port] = chance(80);
+
+    // Granted data taken by a region port, which then acknowledges it
+    rsp_trk_dat_sent_q = '0;
+    while (take_events.size() != 0 && take_events[0].due <= cycle) begin
+      item = take_events.pop_front();
+      rsp_trk_dat_sent_q[item.trk] = 1'b1;
+      trk_owner[item.trk].data_taken = 1'b1;
+      if (failed_region == NONE || trk_owner[item.trk].port != failed_region) begin
+        schedule(ack_events, cycle + $urandom_range(100, 2), item.trk, 0);
+      end
+    end
 
     // Requester data beats
     dbuf_trk_beat_valid_q = 1'b0;
@@ -725,16 +747,28 @@ module cha_tracker_tb;
       txn.evict_owed = 1'b1;
     end
 
-    // A read-own whose data went out and whose acknowledge never comes is a lost line
+    // A read-own whose data the region took and whose acknowledge never comes is a lost
+    // line. Its poisoned write waits for a write of collected data still outstanding.
     if (txn.opcode == OP_READ_OWN && txn.decision.send_data && txn.data_sent &&
+        (txn.data_taken || txn.take_in_flight) &&
         txn.decision.wait_ack && !txn.ack_sent && !txn.ack_in_flight) begin
       txn.ack_lost   = 1'b1;
       txn.evict_owed = 1'b1;
       count_ack_lost++;
-      if (txn.write_sent) begin
+      if (txn.write_sent && !txn.write_done) begin
+        txn.rewrite_owed = 1'b1;
+        count_rewrite_wait++;
+      end else if (txn.write_sent) begin
         txn.write_sent = 1'b0;
         txn.write_done = 1'b0;
       end
+    end
+
+    // A read-own whose data never left the response unit is as one that sent nothing
+    if (txn.opcode == OP_READ_OWN && txn.decision.send_data && txn.data_sent &&
+        !txn.data_taken && !txn.take_in_flight && !txn.evict_owed) begin
+      txn.evict_owed = 1'b1;
+      count_untaken++;
     end
   endfunction
 
@@ -768,6 +802,16 @@ module cha_tracker_tb;
       end
     end
     ack_events = kept;
+    kept = {};
+    foreach (take_events[index]) begin
+      if (trk_owner[take_events[index].trk].port != region) begin
+        kept.push_back(take_events[index]);
+      end else if (take_events[index].due <= cycle) begin
+        kept.push_back(take_events[index]);
+        trk_owner[take_events[index].trk].take_in_flight = 1'b1;
+      end
+    end
+    take_events = kept;
     foreach (all_txns[index]) begin
       if (!all_txns[index].complete && !all_txns[index].walk && all_txns[index].port == region) begin
         all_txns[index].orphan = 1'b1;
@@ -1070,7 +1114,8 @@ module cha_tracker_tb;
         end else begin
           if (trk_mem_wr.line != lines[victim.line_index]) fail("victim write line");
           if (trk_mem_wr.poison) fail("victim write poison");
-          if (victim.lost && !victim.slot_poisoned) fail("lost victim line written without slot poison");
+          if (victim.lost && !victim.slot_poisoned)
+            fail("lost victim line written without slot poison");
           victim.write_sent = 1'b1;
           schedule(write_events, cycle + $urandom_range(10, 1), trk, 0);
         end
@@ -1255,7 +1300,11 @@ module cha_tracker_tb;
         if (trk_rsp_cmd.poison) fail("data poison");
         if (txn.lost && !txn.slot_poisoned) fail("lost line answered without slot poison");
         txn.data_sent = 1'b1;
-        if (txn.decision.wait_ack) schedule(ack_events, cycle + $urandom_range(100, 2), trk, 0);
+        if (txn.decision.wait_ack && txn.port < NUM_REGIONS) begin
+          schedule(take_events, cycle + $urandom_range(30, 1), trk, 0);
+        end else if (txn.decision.wait_ack) begin
+          schedule(ack_events, cycle + $urandom_range(100, 2), trk, 0);
+        end
       end
       default: begin
         if (!txn.decision.send_comp || txn.comp_sent) fail("unexpected completion");
@@ -1316,6 +1365,7 @@ module cha_tracker_tb;
     mem_trk_wr_done_valid = 1'b0;
     mem_trk_wr_done_slot = '0;
     rsp_trk_port_ready = '0;
+    rsp_trk_dat_sent_q = '0;
     walk_trk_spawn_valid = 1'b0;
     walk_trk_spawn = '0;
     rcm_trk_failed = '0;
@@ -1390,12 +1440,14 @@ module cha_tracker_tb;
              count_dropped, count_cancel, count_evict, count_slot_poison);
     $display("lost acknowledges %0d, answers in flight at a failure %0d", count_ack_lost,
              count_in_flight);
+    $display("read-own data never taken at a failure %0d, poisoned writes behind a write %0d",
+             count_untaken, count_rewrite_wait);
     if (trk_rcm_busy != '0) fail("region busy after the drain");
     if (count_conflict == 0 || count_park == 0 || count_alloc_wait == 0 || count_victim == 0 ||
         count_victim_wait == 0 || count_fast_read == 0 || count_error_req == 0 ||
         count_failures == 0 || count_lost == 0 || count_orphan_read == 0 || count_dropped == 0 ||
         count_cancel == 0 || count_evict == 0 || count_slot_poison == 0 || count_ack_lost == 0 ||
-        count_in_flight == 0) begin
+        count_in_flight == 0 || count_untaken == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) begin
