@@ -116,7 +116,39 @@ module cha_tracker_checker
   read_done_expected :
   assert property (mem_trk_rd_done_valid_i |-> read_issued_q[mem_trk_rd_done_i.trk]);
 
+  // Shadow of memory writes handed to the memory interface, by slot, until their copy is done
+  logic [NUM_TRACKERS-1:0] write_issued_q;
+  logic                    write_fire;
+
+  assign write_fire = trk_mem_wr_valid_o && mem_trk_wr_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_issued_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+        if (write_fire && (trk_mem_wr_o.slot == cha_trk_t'(entry))) begin
+          write_issued_q[entry] <= 1'b1;
+        end else if (mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))) begin
+          write_issued_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // At most one memory write outstanding per entry
+  write_one_outstanding :
+  assert property (write_fire |-> !write_issued_q[trk_mem_wr_o.slot]);
+  write_done_issued :
+  assert property (mem_trk_wr_done_valid_i |-> write_issued_q[mem_trk_wr_done_slot_i]);
+
   for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_entry
+    // The evict lookup of a failed requester starts only after its write is done
+    evict_after_write :
+    assert property (entry_q[entry].evict_busy |->
+                                        !entry_q[entry].write_pend && !entry_q[entry].write_out &&
+                                        !write_issued_q[entry]);
+
     // No entry ends with anything outstanding
     end_read_answered :
     assert property (entry_q[entry].done |->
