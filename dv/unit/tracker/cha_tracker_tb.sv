@@ -809,6 +809,7 @@ module cha_tracker_tb;
       end else if (take_events[index].due <= cycle) begin
         kept.push_back(take_events[index]);
         trk_owner[take_events[index].trk].take_in_flight = 1'b1;
+        count_in_flight++;
       end
     end
     take_events = kept;
@@ -1142,7 +1143,8 @@ module cha_tracker_tb;
             fail($sformatf("lost line of tracker %0d written without slot poison", trk));
           end
           txn.write_sent = 1'b1;
-          schedule(write_events, cycle + $urandom_range(10, 1), trk, 0);
+          schedule(write_events, cycle + (chance(10) ? $urandom_range(60, 20) : $urandom_range(10, 1
+                   )), trk, 0);
         end
       end
     end
