@@ -3,25 +3,26 @@
 module cha_response_checker
   import cha_pkg::*;
 (
-  input logic                                clk,
-  input logic                                rst_n,
-  input logic                                trk_rsp_cmd_valid_i,
-  input cha_rsp_cmd_t                        trk_rsp_cmd_i,
-  input logic              [  NUM_PORTS-1:0] rsp_trk_port_ready_o,
-  input logic                                rsp_dbuf_rd_valid_o,
-  input cha_trk_t                            rsp_dbuf_rd_slot_o,
-  input logic              [     BEAT_W-1:0] rsp_dbuf_rd_beat_o,
-  input logic                                dbuf_rsp_rd_ready_i,
-  input logic                                dbuf_rsp_rd_data_valid_i,
-  input logic              [  NUM_PORTS-1:0] data_push,
-  input logic              [  NUM_PORTS-1:0] port_rsp_valid_o,
-  input logic              [  NUM_PORTS-1:0] port_rsp_ready_i,
-  input cha_rsp_t          [  NUM_PORTS-1:0] port_rsp_o,
-  input logic              [  NUM_PORTS-1:0] port_dat_valid_o,
-  input logic              [  NUM_PORTS-1:0] port_dat_ready_i,
-  input cha_dat_t          [  NUM_PORTS-1:0] port_dat_o,
-  input cha_region_state_e [NUM_REGIONS-1:0] rcm_rsp_state_i,
-  input logic              [NUM_REGIONS-1:0] rsp_rcm_idle_o
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 trk_rsp_cmd_valid_i,
+  input cha_rsp_cmd_t                         trk_rsp_cmd_i,
+  input logic              [   NUM_PORTS-1:0] rsp_trk_port_ready_o,
+  input logic                                 rsp_dbuf_rd_valid_o,
+  input cha_trk_t                             rsp_dbuf_rd_slot_o,
+  input logic              [      BEAT_W-1:0] rsp_dbuf_rd_beat_o,
+  input logic                                 dbuf_rsp_rd_ready_i,
+  input logic                                 dbuf_rsp_rd_data_valid_i,
+  input logic              [   NUM_PORTS-1:0] data_push,
+  input logic              [   NUM_PORTS-1:0] port_rsp_valid_o,
+  input logic              [   NUM_PORTS-1:0] port_rsp_ready_i,
+  input cha_rsp_t          [   NUM_PORTS-1:0] port_rsp_o,
+  input logic              [   NUM_PORTS-1:0] port_dat_valid_o,
+  input logic              [   NUM_PORTS-1:0] port_dat_ready_i,
+  input cha_dat_t          [   NUM_PORTS-1:0] port_dat_o,
+  input logic              [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q_o,
+  input cha_region_state_e [ NUM_REGIONS-1:0] rcm_rsp_state_i,
+  input logic              [ NUM_REGIONS-1:0] rsp_rcm_idle_o
 );
 
   localparam int unsigned ORDER_DEPTH = 32;
@@ -44,6 +45,21 @@ module cha_response_checker
       failed[region] = (rcm_rsp_state_i[region] == REGION_FAILED);
     end
   end
+
+  // Data taken by a region port reported by slot one cycle later
+  logic [NUM_TRACKERS-1:0] sent_expected;
+
+  always_comb begin
+    sent_expected = '0;
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      if (port_dat_valid_o[region] && port_dat_ready_i[region]) begin
+        sent_expected[cha_trk_t'(port_dat_o[region].trk_id)] = 1'b1;
+      end
+    end
+  end
+
+  data_sent_reported :
+  assert property (rsp_trk_dat_sent_q_o == $past(sent_expected));
 
   // Commands only for ports that offered room
   cmd_port_ready :
