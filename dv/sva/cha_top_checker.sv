@@ -567,6 +567,19 @@ module cha_top_checker
     end
   end
 
+  // Answers that keep their tracker until an acknowledge or write data comes back
+  logic [NUM_PORTS-1:0] rsp_holds_trk;
+  logic [NUM_PORTS-1:0] dat_holds_trk;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rsp_holds_trk[p] = rsp_wants_ack[p] || (rsp_answer[p]
+                                              && port_rsp_out[p].opcode == RSP_COMP_DATAREQ
+                                              && !port_rsp_out[p].error);
+      dat_holds_trk[p] = dat_wants_ack[p];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_owed_q <= '0;
@@ -1315,13 +1328,15 @@ module cha_top_checker
             )
         );
 
-      // A tracker owed an acknowledge answers nothing else
+      // A tracker owed an acknowledge answers nothing else. An answer that asks for nothing
+      // back ended its transaction when it was queued, so it may leave after its tracker was
+      // reused, and is not checked.
       a_ack_before_reuse :
       assert property (@(posedge clk) disable iff (!rst_n)
-                                           (rsp_answer[p] || dat_answer[p])
-                                           |-> !ack_owed_q[TRK_W'(rsp_answer[p]
-                                                                  ? port_rsp_out[p].trk_id
-                                                                  : port_dat_out[p].trk_id)])
+                                           (!rsp_holds_trk[p]
+                                            || !ack_owed_q[TRK_W'(port_rsp_out[p].trk_id)])
+                                           && (!dat_holds_trk[p]
+                                               || !ack_owed_q[TRK_W'(port_dat_out[p].trk_id)]))
       else $error("port %0d answer from a tracker still owed an acknowledge", p);
     end
   endgenerate
