@@ -657,6 +657,13 @@ are finished by the requester's ``RSP_ACK``, which carries the ``trk_id`` of the
 answer. A writeback, an evict, a write-partial and every error answer need no
 acknowledge.
 
+An ``RSP_COMP`` with ``GRANT_NONE`` and an error answer ask the requester for
+nothing, so their transaction ends once the home has queued the answer. The
+tracker can then serve a later request whose answer leaves first, and the queued
+answer can therefore carry a ``trk_id`` for which a requester already owes an
+acknowledge. Every other answer carries a ``trk_id`` that no requester owes an
+acknowledge for.
+
 Only host reads, a clean-unique answered with data and a read-own allocate a
 filter entry. A writeback, evict or write-partial of a line the filter does not
 track changes nothing in the filter, so a writeback of an untracked line is
