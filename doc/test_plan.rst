@@ -39,7 +39,11 @@ Use cases
    * -
      - ``mixed_random_stalls``
      - The same traffic on 256 shared lines against a memory with a fixed 60-cycle read latency, and every ready and memory response channel also stopping now and then for up to 60 cycles, so that the home's queues toward one port fill while the other ports keep running.
-     - listed (seed 1 is a known issue)
+     - listed
+   * -
+     - ``case_evict_completion_behind_reuse``
+     - A region's evict completion is held at its port while the tracker that sent it, already free, answers a host clean-unique whose acknowledge is held. The queued completion leaves carrying a tracker number that the host owes an acknowledge for.
+     - listed
    * -
      - ``ingress_rate``
      - One request per cycle taken while a general tracker is free, for a 48-request host burst and for a burst from all five sources.
