@@ -87,3 +87,58 @@ mutants: filelists
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout, equivalence and the gate-level test, outside continuous integration
+PNR_DIR ?= $(BUILD)/pnr
+PNR_UNITS ?= cha_region_ctrl cha_sf_walk cha_regs cha_ingress cha_snoop_engine cha_snoop_filter \
+  cha_data_buffer cha_response cha_mem_if cha_tracker
+# Units past 40,000 cells at the product size are laid out at the formal size
+PNR_FORMAL_SIZE ?= cha_tracker
+GL_TEST ?= host_basic
+GL_DIR := $(BUILD)/gl
+
+include $(REPO)/tools/layout.mk
+
+.PHONY: pnr pnr-unit equiv equiv-unit gl
+
+unit_options = $(if $(filter $(1),$(PNR_FORMAL_SIZE)),-D CHA_FORMAL_SIZE)
+unit_work = $(PNR_DIR)/$(UNIT)
+
+pnr: filelists
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) -s --no-print-directory pnr-unit equiv-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; [ -z "$$failed" ] || { echo "pnr: failed:$$failed"; exit 1; }
+
+# One unit from RTL to a checked layout
+pnr-unit: filelists
+	@rm -rf $(unit_work) && mkdir -p $(unit_work)/syn
+	@echo "pnr: $(UNIT): synthesis$(if $(call unit_options,$(UNIT)), at the formal size)"
+	@$(call UNIT_SYNTH_RUN,$(UNIT),$(RTL_LIST),$(unit_work)/syn/$(UNIT).v,$(unit_work)/syn/stages,$(unit_work)/syn/synth.log,$(call unit_options,$(UNIT)))
+	@bash $(REPO)/tools/synth_report.sh $(unit_work)/syn/synth.log
+	@echo "pnr: $(UNIT): layout, log in $(unit_work)/flow.log"
+	@start=$$(date +%s); $(call LAYOUT_RUN,$(UNIT),$(unit_work),$(unit_work)/syn/$(UNIT).v,$(unit_work)/flow.log) \
+	  || { tail -20 $(unit_work)/flow.log; exit 1; }; \
+	  echo "pnr: $(UNIT): layout took $$(( $$(date +%s) - start )) s"
+	@bash $(REPO)/syn/pnr_check.sh $(UNIT) $(unit_work)/reports/asap7/$(UNIT)/base
+
+# Equivalence of the routed netlist of one unit with its RTL
+equiv-unit: filelists
+	@$(call EQUIV_RUN,$(UNIT),$(unit_work)/equiv,$(RTL_LIST),$(unit_work)/results/asap7/$(UNIT)/base/6_final.v,$(unit_work)/syn/stages,$(call unit_options,$(UNIT)))
+
+equiv: filelists
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) -s --no-print-directory equiv-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; [ -z "$$failed" ] || { echo "equiv: failed:$$failed"; exit 1; }
+
+# The synthesized netlist of the whole design runs one top-level test from unknown values
+gl: synth
+	@mkdir -p $(GL_DIR)/$(GL_TEST)_$(SEED)
+	@{ echo $(REPO)/rtl/pkg/cha_pkg.sv; echo $(BUILD)/syn/cha_top.v; \
+	  for model in $(ASAP7_CELL_MODELS); do echo -v $$model; done; \
+	  echo $(REPO)/dv/gl/fakeregfile_64x64.sv; echo $(REPO)/dv/gl/fakeregfile_128x64.sv; \
+	  sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f; \
+	  echo $(REPO)/dv/sva/cha_top_checker.sv; echo $(REPO)/dv/gl/cha_gl_reset_check.sv; } > $(GL_DIR)/gl.f
+	@echo "gl: $(GL_TEST) seed $(SEED) on the synthesized netlist, log in $(GL_DIR)/$(GL_TEST)_$(SEED)/sim.log"
+	@cd $(GL_DIR)/$(GL_TEST)_$(SEED) && $(call GL_SIM_RUN,$(GL_DIR)/gl.f,$(SEED),$(GL_TEST)) > sim.log 2>&1; \
+	  status=$$?; grep -E "^gl:|^TEST " sim.log; \
+	  [ $$status -eq 0 ] && grep -q "^TEST $(GL_TEST) PASSED" sim.log && grep -q "^gl: control outputs known" sim.log
