@@ -15,6 +15,10 @@ fail() {
 [ -f "$signoff" ] || { echo "pnr: $unit: no sign-off report $signoff"; exit 1; }
 [ -f "$drc" ] || { echo "pnr: $unit: no router DRC report $drc"; exit 1; }
 
+# Every line of the sign-off report must be one of the forms read below
+unparsed=$(grep -v -c -E '^(cells|nets|slack) ' "$signoff")
+[ "$unparsed" -eq 0 ] || fail "$unparsed unparsed lines in $signoff"
+
 # Cells and area
 line=$(grep -E '^cells [0-9]+ macros [0-9]+ area [0-9.]+ core [0-9.]+$' "$signoff")
 [ -n "$line" ] || fail "no cell count in $signoff"
@@ -30,7 +34,9 @@ else
   echo "pnr: $unit: $nets signal nets, $unrouted without a wire"
   [ "$unrouted" -eq 0 ] || fail "$unrouted nets not routed"
 fi
-violations=$(grep -c -i 'violation type' "$drc")
+violations=$(grep -c '^violation type: ' "$drc")
+unparsed=$(grep -v -c -E '^(violation type: |\s+srcs: |\s+bbox = |\s*$)' "$drc")
+[ "$unparsed" -eq 0 ] || fail "$unparsed unparsed lines in $drc"
 echo "pnr: $unit: $violations router DRC violations"
 [ "$violations" -eq 0 ] || fail "router DRC violations"
 
