@@ -26,6 +26,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_SYN_DIR)/macro_place.tcl
 export TNS_END_PERCENT = 100
 
 # Units carry wide buses, so their pins take every track of the edge
