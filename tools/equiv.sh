@@ -5,6 +5,8 @@ unit=$1 work=$2 filelist=$3 netlist=$4 stages=$5 extra=$6
 shift 6
 libs=("$@")
 
+[ -f "$netlist" ] || { echo "equiv: $unit: no routed netlist $netlist"; exit 1; }
+
 # The checker runs in the work folder and reads its inputs from one folder below
 rm -rf "$work"
 mkdir -p "$work/in"
