@@ -11,7 +11,8 @@ UNIT_SYNTH_RUN = gatesyn --top $(1) $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib
   -D CHA_RAM_MACROS $(6) --stages $(4) -f $(2) -o $(3) > $(5) 2>&1
 
 # Stock flow from netlist to GDS; $(1) unit, $(2) work folder, $(3) netlist, $(4) log.
-# The port clock follows the latency of the clock tree.
+# The port clock follows the latency of the clock tree, and hold repair may add
+# as many buffers as it needs.
 # The -o options keep make from rebuilding the netlist that synthesis already wrote.
 LAYOUT_RESULTS = $(2)/results/asap7/$(1)/base
 LAYOUT_RUN = mkdir -p $(LAYOUT_RESULTS) && cp $(3) $(LAYOUT_RESULTS)/1_2_yosys.v \
@@ -19,6 +20,7 @@ LAYOUT_RUN = mkdir -p $(LAYOUT_RESULTS) && cp $(3) $(LAYOUT_RESULTS)/1_2_yosys.v
   && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(REPO)/syn/config.mk PNR_SYN_DIR=$(REPO)/syn DESIGN_NAME=$(1) PNR_NETLIST=$(3) \
   WORK_HOME=$(2) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(NPROC) POST_FLOORPLAN_TCL=$(REPO)/tools/port_clock.tcl \
+  PRE_CTS_TCL=$(REPO)/tools/hold_repair.tcl PRE_GLOBAL_ROUTE_TCL=$(REPO)/tools/hold_repair.tcl \
   -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc finish > $(4) 2>&1
 
 # Equivalence of a routed unit with its RTL; $(1) unit, $(2) work folder, $(3) file list,
