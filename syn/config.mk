@@ -36,12 +36,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PRE_FLOORPLAN_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 
-# Hold repair at clock tree and global route may add as many buffers as it needs.
-# Its 10 ps margin covers the change from global to detailed routes, after which
-# hold is not repaired again.
+# Hold repair keeps a 10 ps margin for the change from global to detailed routes,
+# after which hold is not repaired again
 export HOLD_SLACK_MARGIN = 10
-export PRE_CTS_TCL = $(PNR_SYN_DIR)/hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PNR_SYN_DIR)/hold_repair.tcl
 
 # Per-corner slack and routing figures for the sign-off check
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/signoff_report.tcl
