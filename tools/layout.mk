@@ -20,7 +20,7 @@ LAYOUT_RUN = mkdir -p $(LAYOUT_RESULTS) && cp $(3) $(LAYOUT_RESULTS)/1_2_yosys.v
   && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(REPO)/syn/config.mk PNR_SYN_DIR=$(REPO)/syn DESIGN_NAME=$(1) PNR_NETLIST=$(3) \
   WORK_HOME=$(2) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(NPROC) POST_FLOORPLAN_TCL=$(REPO)/tools/port_clock.tcl \
-  PRE_CTS_TCL=$(REPO)/tools/hold_repair.tcl PRE_GLOBAL_ROUTE_TCL=$(REPO)/tools/hold_repair.tcl \
+  PRE_CTS_TCL=$(REPO)/syn/hold_repair.tcl PRE_GLOBAL_ROUTE_TCL=$(REPO)/syn/hold_repair.tcl \
   -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc finish > $(4) 2>&1
 
 # Equivalence of a routed unit with its RTL; $(1) unit, $(2) work folder, $(3) file list,
