@@ -1234,8 +1234,9 @@ The registers are 32 bits wide on the APB4 port, at the byte offsets below.
 effects. Bits not listed read as 0 and ignore writes. A write changes only the
 bytes whose ``PSTRB`` bit is set, and a write-one-to-clear clears only bits in
 those bytes. ``CMD`` acts only if ``PSTRB[0]`` is set, and any write to
-``ERRLOG_POP`` pops. ``PSLVERR`` is raised for an access to an unmapped offset
-and for a write to a read-only register, and such a write changes nothing.
+``ERRLOG_POP`` pops. ``PSLVERR`` is raised for an access to an unmapped offset,
+for a write to a read-only register and for a ``CMD`` write with both quiesce
+and enable set while ``PSTRB[0]`` is set, and such a write changes nothing.
 Reading a write-only register returns 0 without an error. Region blocks for
 regions that do not exist are unmapped.
 
@@ -1282,7 +1283,7 @@ regions that do not exist are unmapped.
      - ``ERRLOG_STATUS``
      - RO
      - 0
-     - [7:0] records held, [31:16] records lost to overflow, saturating
+     - [7:0] records held (0 to 16), [31:16] records lost because the log was full, saturating at 0xFFFF
    * - 0x034
      - ``ERRLOG_INFO``
      - RO
@@ -1307,7 +1308,7 @@ regions that do not exist are unmapped.
      - ``DROP_UNEXPECTED``
      - RO
      - 0
-     - [31:0] unexpected responses and data beats, saturating
+     - [31:0] responses and data beats logged as ``ERR_UNEXP_RSP`` or ``ERR_UNEXP_DATA``, saturating
 
 .. list-table:: Region registers, at 0x100 + 0x40 * r for region r
    :header-rows: 1
@@ -1327,7 +1328,7 @@ regions that do not exist are unmapped.
      - ``CMD``
      - WO
      - \-
-     - [0] quiesce, [1] enable
+     - [0] quiesce, [1] enable; both set is refused with ``PSLVERR``
    * - +0x08
      - ``WIN0_BASE_LO``
      - RW
@@ -1382,12 +1383,12 @@ regions that do not exist are unmapped.
      - ``DROP_STALE``
      - RO
      - 0
-     - [31:0] messages dropped for a stale epoch, saturating
+     - [31:0] requests, responses and data beats dropped for a stale epoch, saturating
    * - +0x34
      - ``DROP_ISOLATED``
      - RO
      - 0
-     - [31:0] messages dropped while isolated or failed, saturating
+     - [31:0] requests, responses and data beats dropped while isolated or failed, saturating
 
 Interrupt
 ~~~~~~~~~
@@ -1421,52 +1422,140 @@ Error log
 ~~~~~~~~~
 
 The error log is a FIFO of 16 records. ``ERRLOG_INFO``, ``ERRLOG_ADDR_LO`` and
-``ERRLOG_ADDR_HI`` show the oldest record, and ``ERRLOG_INFO`` bit 31 says whether
-there is one. A record that arrives while the log is full is lost and counted in
-``ERRLOG_STATUS[31:16]``. A record enters the log within a few cycles of its
-event, and the order of records whose events lie within a few cycles of each
-other is not defined. The ingress holds one pending record per port and one for
-the request checks and passes them on one per cycle, so an ingress event is
-missing from the log only if an earlier record of the same kind was still
-pending. The drop counters count every event.
+``ERRLOG_ADDR_HI`` show the oldest record, ``ERRLOG_INFO`` bit 31 says whether
+there is one, and a write to ``ERRLOG_POP`` removes it. Every error event makes
+exactly one record. A record that finds the log holding 16 records is not stored,
+and instead adds 1 to ``ERRLOG_STATUS[31:16]``, which saturates at 0xFFFF. A
+record that enters the log sets ``IRQ_STATUS`` bit 16, and a record that is lost
+sets bit 17.
+
+Records travel to the log on lanes, one record per lane per cycle, and the log
+stores the records of every lane in the same cycle. No record waits on the way,
+so none is lost however many events happen at once, and no port is stalled by
+errors. Records that reach the log in the same cycle enter it in the lane order
+below. When the log has room for fewer of them than arrive, the first ones in
+that order are stored and the rest are counted as lost.
+
+.. list-table:: Lanes, in the order of records of one cycle
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Order
+     - Lane
+     - Events
+   * - 1
+     - request check
+     - ``ERR_WINDOW``, ``ERR_INSTANCE`` and ``ERR_OPCODE`` of the request that wins the ingress arbitration
+   * - 2
+     - region request, one lane per region, region 0 first
+     - ``ERR_STALE_EPOCH`` and ``ERR_ISOLATED`` of a region request
+   * - 3
+     - port response, one lane per port, port 0 first and the host last
+     - ``ERR_STALE_EPOCH`` and ``ERR_ISOLATED`` of a region response, and ``ERR_UNEXP_RSP`` of a response whose ``trk_id`` is 64 or more
+   * - 4
+     - port data, one lane per port, port 0 first and the host last
+     - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED`` and ``ERR_UNEXP_DATA`` of a data beat
+   * - 5
+     - tracker
+     - ``ERR_UNEXP_RSP`` of an ``RSP_ACK`` or of an opcode that no requester may send
+   * - 6
+     - snoop engine
+     - ``ERR_UNEXP_RSP`` of a snoop or recall answer
+   * - 7
+     - memory read
+     - ``ERR_MEM_RRESP`` and ``ERR_MEM_POISON``
+   * - 8
+     - memory write
+     - ``ERR_MEM_BRESP``
+   * - 9
+     - timeout, one lane per region, region 0 first
+     - ``ERR_TIMEOUT``
+
+The records of one lane enter the log in the order of their events. Every record
+enters the log, and is counted in ``ERRLOG_STATUS``, at most 5 cycles after its
+event, which is the cycle in which the region request is presented, the
+response or data beat is taken at the port, the request wins the ingress
+arbitration, the R or B beat is taken, or the region fails. Records of events on
+different lanes that lie fewer than 5 cycles apart may therefore enter in either
+order, apart from the lane order of records that arrive in one cycle.
 
 .. list-table:: Record fields
    :header-rows: 1
-   :widths: 30 14 26 30
+   :widths: 22 20 16 24 18
 
    * - Code
+     - Event
      - Port
      - Address
      - ``txn_id`` field
    * - ``ERR_WINDOW``, ``ERR_INSTANCE``, ``ERR_OPCODE``
+     - request
      - request's port
-     - request address
+     - request ``addr`` as sent
      - request's ``txn_id``
    * - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED``
-     - message's port
-     - request address, or 0 for a response or data beat
-     - request's ``txn_id``, or the message's ``trk_id``
-   * - ``ERR_UNEXP_RSP``, ``ERR_UNEXP_DATA``
+     - region request
+     - region's port
+     - request ``addr`` as sent
+     - request's ``txn_id``
+   * - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED``
+     - region response or data beat
+     - region's port
+     - 0
+     - message's ``trk_id``
+   * - ``ERR_UNEXP_RSP``
+     - response with ``trk_id`` of 64 or more
      - message's port
      - 0
-     - the message's ``trk_id``
+     - message's ``trk_id``
+   * - ``ERR_UNEXP_RSP``
+     - ``RSP_ACK`` or another opcode that is not a snoop answer
+     - message's port
+     - line address of the transaction that holds tracker ``trk_id``, or 0 if the tracker is free
+     - message's ``trk_id``
+   * - ``ERR_UNEXP_RSP``
+     - ``RSP_SNP_ACK`` or ``RSP_SNP_ACK_DATA``
+     - message's port
+     - line address of the snoop or recall last sent with this ``trk_id`` by the transaction that holds the tracker, or 0 if it sent none
+     - message's ``trk_id``
+   * - ``ERR_UNEXP_DATA``
+     - data beat
+     - message's port
+     - 0
+     - message's ``trk_id``
    * - ``ERR_MEM_RRESP``, ``ERR_MEM_POISON``
-     - 0
-     - line address
-     - ARID (the tracker number)
+     - R beat
+     - port of the transaction whose tracker number is the RID
+     - line address of the read
+     - that transaction's ``txn_id``
    * - ``ERR_MEM_BRESP``
-     - 0
-     - line address
-     - 0
+     - B
+     - port of the last write merged into the line before its AW
+     - line address of the write
+     - that write's ``txn_id``
    * - ``ERR_TIMEOUT``
+     - region failure
      - region's port
      - 0
      - 0
 
-A read with an RRESP error is logged once, on its first failing beat. RPOISON is
-logged once for every R beat that has a poison bit set. When two
-regions fail in the same cycle, one ``ERR_TIMEOUT`` record is written, naming
-the higher-numbered region. Both failed bits are set.
+A transaction of the filter walk or a victim transaction has no requester. Its
+records carry ``txn_id`` 0 and the port that it recalls or snoops (the walked
+region, or the victim line's owner, or the host for a line that only the host
+holds).
+
+A read with an RRESP error is logged once, as ``ERR_MEM_RRESP`` on its first
+failing beat. An R beat with a poison bit set and an OKAY response is logged as
+``ERR_MEM_POISON``, once per beat. Every B with an error response is logged.
+When several regions fail in the same cycle, each one writes its own
+``ERR_TIMEOUT`` record and sets its own failed bit.
+
+The drop counters count messages, not records, and go on counting while the log
+is full. ``DROP_STALE`` and ``DROP_ISOLATED`` of a region count every request,
+response and data beat of that region dropped for the reason named, one per
+message, even when the region sends on all three channels in one cycle.
+``DROP_UNEXPECTED`` counts every response and data beat logged as
+``ERR_UNEXP_RSP`` or ``ERR_UNEXP_DATA``. Each counter saturates at 0xFFFFFFFF.
 
 Requester obligations
 ---------------------
