@@ -1,6 +1,7 @@
 rtl/pkg/cha_pkg.sv
 rtl/common/cha_fifo.sv
 rtl/common/cha_rr_arb.sv
+rtl/common/cha_onehot_mux.sv
 rtl/common/cha_ram_1r1w.sv
 rtl/ingress/cha_ingress_region_port.sv
 rtl/ingress/cha_ingress.sv

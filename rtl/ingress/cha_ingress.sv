@@ -48,88 +48,93 @@ module cha_ingress
   localparam int unsigned ERR_SLOT_W = $clog2(ERR_SLOTS);
 
   // Request sources
-  logic         [       NUM_PORTS-1:0]               src_valid;
-  cha_req_t     [       NUM_PORTS-1:0]               src_req;
-  cha_err_e     [       NUM_PORTS-1:0]               src_error;
-  logic         [       NUM_PORTS-1:0]               src_pop;
-  logic                                              host_push_ready;
+  logic         [   NUM_PORTS-1:0]               src_valid;
+  cha_req_t     [   NUM_PORTS-1:0]               src_req;
+  cha_err_e     [   NUM_PORTS-1:0]               src_error;
+  logic         [   NUM_PORTS-1:0]               src_pop;
+  logic                                          host_push_ready;
   // The bound checker reads the host FIFO count and the region push and overflow flags
   // verilator lint_off UNUSEDSIGNAL
-  logic         [    HOST_COUNT_W-1:0]               host_count;
-  logic         [     NUM_REGIONS-1:0]               region_fifo_push;
-  logic         [     NUM_REGIONS-1:0]               region_fifo_overflow;
+  logic         [HOST_COUNT_W-1:0]               host_count;
+  logic         [ NUM_REGIONS-1:0]               region_fifo_push;
+  logic         [ NUM_REGIONS-1:0]               region_fifo_overflow;
   // verilator lint_on UNUSEDSIGNAL
 
   // Region ports
-  logic         [     NUM_REGIONS-1:0]               region_req_stale_drop;
-  logic         [     NUM_REGIONS-1:0]               region_req_isolated_drop;
-  logic         [     NUM_REGIONS-1:0][CREDIT_W-1:0] region_fifo_count;
-  logic         [     NUM_REGIONS-1:0]               region_gate_open;
+  logic         [ NUM_REGIONS-1:0]               region_req_stale_drop;
+  logic         [ NUM_REGIONS-1:0]               region_req_isolated_drop;
+  logic         [ NUM_REGIONS-1:0][CREDIT_W-1:0] region_fifo_count;
+  logic         [ NUM_REGIONS-1:0]               region_gate_open;
 
   // Request arbitration and stage c2
-  logic         [       NUM_PORTS-1:0]               req_gnt;
-  logic         [          PORT_W-1:0]               req_gnt_idx;
-  logic                                              req_gnt_valid;
-  logic                                              req_load;
-  logic                                              req_valid_c2_q;
-  cha_ing_req_t                                      req_c2_q;
-  cha_ing_req_t                                      req_c2_d;
+  logic         [   NUM_PORTS-1:0]               req_gnt;
+  logic         [      PORT_W-1:0]               req_gnt_idx;
+  logic                                          req_gnt_valid;
+  logic                                          req_load;
+  logic                                          req_valid_c2_q;
+  cha_ing_req_t                                  req_c2_q;
+  cha_ing_req_t                                  req_c2_d;
   // The epoch of the winner is not needed after the gate
   // verilator lint_off UNUSEDSIGNAL
-  cha_req_t                                          req_win;
-  logic         [$bits(cha_err_e)-1:0]               req_win_error;
+  cha_req_t                                      req_win;
+  cha_err_e                                      req_win_error;
   // verilator lint_on UNUSEDSIGNAL
 
   // Response holding registers and output
-  logic         [       NUM_PORTS-1:0]               rsp_hold_valid_q;
-  cha_rsp_t     [       NUM_PORTS-1:0]               rsp_hold_q;
-  logic         [       NUM_PORTS-1:0]               rsp_hold_pop;
-  logic         [       NUM_PORTS-1:0]               rsp_take;
-  logic         [       NUM_PORTS-1:0]               rsp_stale_drop;
-  logic         [       NUM_PORTS-1:0]               rsp_isolated_drop;
-  logic         [       NUM_PORTS-1:0]               rsp_range_drop;
-  logic         [       NUM_PORTS-1:0]               rsp_candidate;
-  logic         [       NUM_PORTS-1:0]               rsp_gnt;
-  logic         [          PORT_W-1:0]               rsp_gnt_idx;
-  logic                                              rsp_gnt_valid;
-  cha_rsp_t                                          rsp_win;
-  logic                                              rsp_valid_q;
-  cha_ing_rsp_t                                      rsp_q;
+  logic         [   NUM_PORTS-1:0]               rsp_hold_valid_q;
+  cha_rsp_t     [   NUM_PORTS-1:0]               rsp_hold_q;
+  logic         [   NUM_PORTS-1:0]               rsp_hold_pop;
+  logic         [   NUM_PORTS-1:0]               rsp_take;
+  logic         [   NUM_PORTS-1:0]               rsp_stale_drop;
+  logic         [   NUM_PORTS-1:0]               rsp_isolated_drop;
+  logic         [   NUM_PORTS-1:0]               rsp_range_drop;
+  logic         [   NUM_PORTS-1:0]               rsp_candidate;
+  logic         [   NUM_PORTS-1:0]               rsp_gnt;
+  logic         [      PORT_W-1:0]               rsp_gnt_idx;
+  logic                                          rsp_gnt_valid;
+  // The winner's transaction ID, grant, error and epoch are not passed on
+  // verilator lint_off UNUSEDSIGNAL
+  cha_rsp_t                                      rsp_win;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                          rsp_valid_q;
+  cha_ing_rsp_t                                  rsp_q;
 
   // Data holding registers and output
-  logic         [       NUM_PORTS-1:0]               dat_hold_valid_q;
-  cha_dat_t     [       NUM_PORTS-1:0]               dat_hold_q;
-  logic         [       NUM_PORTS-1:0]               dat_hold_pop;
-  logic         [       NUM_PORTS-1:0]               dat_take;
-  logic         [       NUM_PORTS-1:0]               dat_stale_drop;
-  logic         [       NUM_PORTS-1:0]               dat_isolated_drop;
-  logic         [       NUM_PORTS-1:0]               dat_unexpected_drop;
-  logic         [       NUM_PORTS-1:0]               dat_expected;
-  logic         [       NUM_PORTS-1:0]               dat_candidate;
-  logic         [       NUM_PORTS-1:0]               dat_gnt;
+  logic         [   NUM_PORTS-1:0]               dat_hold_valid_q;
+  cha_dat_t     [   NUM_PORTS-1:0]               dat_hold_q;
+  logic         [   NUM_PORTS-1:0]               dat_hold_pop;
+  logic         [   NUM_PORTS-1:0]               dat_take;
+  logic         [   NUM_PORTS-1:0]               dat_stale_drop;
+  logic         [   NUM_PORTS-1:0]               dat_isolated_drop;
+  logic         [   NUM_PORTS-1:0]               dat_unexpected_drop;
+  logic         [   NUM_PORTS-1:0]               dat_expected;
+  logic         [   NUM_PORTS-1:0]               dat_candidate;
+  logic         [   NUM_PORTS-1:0]               dat_gnt;
   // The data and error winners are selected one-hot, so their indexes are not needed
   // verilator lint_off UNUSEDSIGNAL
-  logic         [          PORT_W-1:0]               dat_gnt_idx;
+  logic         [      PORT_W-1:0]               dat_gnt_idx;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                              dat_gnt_valid;
-  logic                                              dat_load;
-  cha_dat_t                                          dat_win;
-  logic                                              dat_valid_q;
-  cha_dbuf_wr_t                                      dat_q;
+  logic                                          dat_gnt_valid;
+  logic                                          dat_load;
+  // verilator lint_off UNUSEDSIGNAL
+  cha_dat_t                                      dat_win;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                          dat_valid_q;
+  cha_dbuf_wr_t                                  dat_q;
 
   // Error slots
-  logic         [       ERR_SLOTS-1:0]               err_event;
-  cha_err_rec_t [       ERR_SLOTS-1:0]               err_event_rec;
-  logic         [       ERR_SLOTS-1:0]               err_slot_valid_q;
-  cha_err_rec_t [       ERR_SLOTS-1:0]               err_slot_q;
-  logic         [       ERR_SLOTS-1:0]               err_gnt;
+  logic         [   ERR_SLOTS-1:0]               err_event;
+  cha_err_rec_t [   ERR_SLOTS-1:0]               err_event_rec;
+  logic         [   ERR_SLOTS-1:0]               err_slot_valid_q;
+  cha_err_rec_t [   ERR_SLOTS-1:0]               err_slot_q;
+  logic         [   ERR_SLOTS-1:0]               err_gnt;
   // verilator lint_off UNUSEDSIGNAL
-  logic         [      ERR_SLOT_W-1:0]               err_gnt_idx;
+  logic         [  ERR_SLOT_W-1:0]               err_gnt_idx;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                              err_gnt_valid;
-  cha_err_rec_t                                      err_win;
-  logic                                              err_valid_q;
-  cha_err_rec_t                                      err_q;
+  logic                                          err_gnt_valid;
+  cha_err_rec_t                                  err_win;
+  logic                                          err_valid_q;
+  cha_err_rec_t                                  err_q;
 
   // Request check, applied to the head of each source
   function automatic logic line_in_window(cha_line_t line, cha_window_t window);
@@ -249,19 +254,31 @@ module cha_ingress
       .gnt_valid_o(req_gnt_valid)
   );
 
-  // Select the winner with a one-hot AND-OR mux
+  // Select the winner and its check result
+  cha_onehot_mux #(
+      .T(cha_req_t),
+      .N(NUM_PORTS)
+  ) u_req_mux (
+      .select_i(req_gnt),
+      .data_i  (src_req),
+      .data_o  (req_win)
+  );
+
+  cha_onehot_mux #(
+      .T(cha_err_e),
+      .N(NUM_PORTS)
+  ) u_req_error_mux (
+      .select_i(req_gnt),
+      .data_i  (src_error),
+      .data_o  (req_win_error)
+  );
+
   always_comb begin
-    req_win = '0;
-    req_win_error = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      req_win = req_win | (src_req[port] & {$bits(cha_req_t) {req_gnt[port]}});
-      req_win_error = req_win_error | (src_error[port] & {$bits(cha_err_e) {req_gnt[port]}});
-    end
     req_c2_d.port   = cha_port_t'(req_gnt_idx);
     req_c2_d.opcode = req_win.opcode;
     req_c2_d.txn_id = req_win.txn_id;
     req_c2_d.line   = req_win.addr[ADDR_W-1:OFFSET_W];
-    req_c2_d.error  = cha_err_e'(req_win_error);
+    req_c2_d.error  = req_win_error;
   end
 
   // Stage c2 register toward the tracker
@@ -337,12 +354,14 @@ module cha_ingress
     end
   end
 
-  always_comb begin
-    rsp_win = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      rsp_win = rsp_win | (rsp_hold_q[port] & {$bits(cha_rsp_t) {rsp_gnt[port]}});
-    end
-  end
+  cha_onehot_mux #(
+      .T(cha_rsp_t),
+      .N(NUM_PORTS)
+  ) u_rsp_mux (
+      .select_i(rsp_gnt),
+      .data_i  (rsp_hold_q),
+      .data_o  (rsp_win)
+  );
 
   always_ff @(posedge clk) begin
     if (rsp_gnt_valid) begin
@@ -423,12 +442,14 @@ module cha_ingress
     end
   end
 
-  always_comb begin
-    dat_win = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      dat_win = dat_win | (dat_hold_q[port] & {$bits(cha_dat_t) {dat_gnt[port]}});
-    end
-  end
+  cha_onehot_mux #(
+      .T(cha_dat_t),
+      .N(NUM_PORTS)
+  ) u_dat_mux (
+      .select_i(dat_gnt),
+      .data_i  (dat_hold_q),
+      .data_o  (dat_win)
+  );
 
   always_ff @(posedge clk) begin
     if (dat_load) begin
@@ -527,12 +548,14 @@ module cha_ingress
     end
   end
 
-  always_comb begin
-    err_win = '0;
-    for (int unsigned slot = 0; slot < ERR_SLOTS; slot++) begin
-      err_win = err_win | (err_slot_q[slot] & {$bits(cha_err_rec_t) {err_gnt[slot]}});
-    end
-  end
+  cha_onehot_mux #(
+      .T(cha_err_rec_t),
+      .N(ERR_SLOTS)
+  ) u_err_mux (
+      .select_i(err_gnt),
+      .data_i  (err_slot_q),
+      .data_o  (err_win)
+  );
 
   always_ff @(posedge clk) begin
     if (err_gnt_valid) err_q <= err_win;
