@@ -3,42 +3,45 @@
 module cha_ingress_checker
   import cha_pkg::*;
 (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic              [ INSTANCE_W-1:0]               instance_id_i,
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic              [   INSTANCE_W-1:0]                   instance_id_i,
     // Only the region requests are checked here
     // verilator lint_off UNUSEDSIGNAL
-    input logic              [  NUM_PORTS-1:0]               port_req_valid_i,
-    input cha_req_t          [  NUM_PORTS-1:0]               port_req_i,
+    input logic              [    NUM_PORTS-1:0]                   port_req_valid_i,
+    input cha_req_t          [    NUM_PORTS-1:0]                   port_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                              host_req_ready_o,
-    input logic              [NUM_REGIONS-1:0]               region_credit_o,
-    input logic              [  NUM_PORTS-1:0]               port_rsp_ready_o,
-    input logic              [  NUM_PORTS-1:0]               port_dat_ready_o,
-    input cha_region_state_e [NUM_REGIONS-1:0]               rcm_ing_state_i,
-    input cha_epoch_t        [NUM_REGIONS-1:0]               rcm_ing_epoch_i,
-    input logic              [NUM_REGIONS-1:0]               rcm_ing_credit_refill_i,
-    input logic                                              sf_ing_init_done_i,
-    input logic              [NUM_REGIONS-1:0]               ing_rcm_idle_o,
-    input logic                                              ing_trk_req_valid_c2_o,
-    input cha_ing_req_t                                      ing_trk_req_c2_o,
-    input logic                                              trk_ing_req_ready_c2_i,
-    input logic                                              ing_rsp_valid_q_o,
+    input logic                                                    host_req_ready_o,
+    input logic              [  NUM_REGIONS-1:0]                   region_credit_o,
+    input logic              [    NUM_PORTS-1:0]                   port_rsp_ready_o,
+    input logic              [    NUM_PORTS-1:0]                   port_dat_ready_o,
+    input cha_region_state_e [  NUM_REGIONS-1:0]                   rcm_ing_state_i,
+    input cha_epoch_t        [  NUM_REGIONS-1:0]                   rcm_ing_epoch_i,
+    input logic              [  NUM_REGIONS-1:0]                   rcm_ing_credit_refill_i,
+    input logic                                                    sf_ing_init_done_i,
+    input logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle_o,
+    input logic                                                    ing_trk_req_valid_c2_o,
+    input cha_ing_req_t                                            ing_trk_req_c2_o,
+    input logic                                                    trk_ing_req_ready_c2_i,
+    input logic                                                    ing_rsp_valid_q_o,
     // verilator lint_off UNUSEDSIGNAL
-    input cha_ing_rsp_t                                      ing_rsp_q_o,
+    input cha_ing_rsp_t                                            ing_rsp_q_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                              ing_dbuf_wr_valid_q_o,
-    input cha_dbuf_wr_t                                      ing_dbuf_wr_q_o,
-    input logic                                              dbuf_ing_wr_ready_q_i,
-    input logic                                              ing_err_valid_o,
+    input logic                                                    ing_dbuf_wr_valid_q_o,
+    input cha_dbuf_wr_t                                            ing_dbuf_wr_q_o,
+    input logic                                                    dbuf_ing_wr_ready_q_i,
+    input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
+    input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
+    input logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc_i,
+    input logic              [ING_ERR_LANES-1:0]                   ing_err_valid_o,
     // verilator lint_off UNUSEDSIGNAL
-    input cha_err_rec_t                                      ing_err_o,
+    input cha_err_rec_t      [ING_ERR_LANES-1:0]                   ing_err_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic              [  NUM_PORTS-1:0]               src_pop,
-    input logic              [            1:0]               host_count,
-    input logic              [NUM_REGIONS-1:0]               region_fifo_push,
-    input logic              [NUM_REGIONS-1:0]               region_fifo_overflow,
-    input logic              [NUM_REGIONS-1:0][CREDIT_W-1:0] region_fifo_count
+    input logic              [    NUM_PORTS-1:0]                   src_pop,
+    input logic              [              1:0]                   host_count,
+    input logic              [  NUM_REGIONS-1:0]                   region_fifo_push,
+    input logic              [  NUM_REGIONS-1:0]                   region_fifo_overflow,
+    input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_fifo_count
 );
 
   // Stage c2 handshake
@@ -82,10 +85,38 @@ module cha_ingress_checker
       !host_req_ready_o && (port_rsp_ready_o == '0) && (port_dat_ready_o == '0)
       && (region_credit_o == '0) && (region_fifo_push == '0));
 
-  // Error records carry a code
-  a_err_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ing_err_valid_o |-> (ing_err_o.code != ERR_NONE) && (ing_err_o.port < cha_port_t'(NUM_PORTS)));
+  // Error records carry a code and the port of their lane
+  for (genvar lane = 0; lane < ING_ERR_LANES; lane++) begin : g_lane
+    a_err_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ing_err_valid_o[lane] |->
+        (ing_err_o[lane].code != ERR_NONE) && (ing_err_o[lane].port < cha_port_t'(NUM_PORTS)));
+
+    if (lane >= ING_LANE_REQ) begin : g_port_lane
+      localparam int unsigned LANE_PORT = (lane >= ING_LANE_DAT) ? lane - ING_LANE_DAT
+          : (lane >= ING_LANE_RSP) ? lane - ING_LANE_RSP : lane - ING_LANE_REQ;
+
+      a_err_lane_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ing_err_valid_o[lane] |-> (ing_err_o[lane].port == cha_port_t'(LANE_PORT)));
+    end
+  end
+
+  // Every handed-over request that the tracker keeps allocates one general entry a cycle later
+  logic handed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_q <= 1'b0;
+    end else begin
+      handed_q <= ing_trk_req_valid_c2_o && trk_ing_req_ready_c2_i
+          && ((ing_trk_req_c2_o.port >= cha_port_t'(NUM_REGIONS))
+          || (rcm_ing_state_i[REGION_W'(ing_trk_req_c2_o.port)] != REGION_FAILED));
+    end
+  end
+
+  a_alloc_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) handed_q |-> $onehot(trk_ing_alloc_i));
 
   // Responses name a tracker that exists
   a_rsp_port :
@@ -141,6 +172,30 @@ module cha_ingress_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       (rcm_ing_state_i[region] == REGION_ISOLATED) |-> !region_credit_o[region]);
 
+    // Each drop is counted once, and each has its record
+    int stale_records;
+    int isolated_records;
+
+    always_comb begin
+      stale_records = 0;
+      isolated_records = 0;
+      for (int lane = 0; lane < ING_ERR_LANES; lane++) begin
+        if (ing_err_valid_o[lane] && (lane >= ING_LANE_REQ)
+            && (ing_err_o[lane].port == cha_port_t'(region))) begin
+          stale_records += int'(ing_err_o[lane].code == ERR_STALE_EPOCH);
+          isolated_records += int'(ing_err_o[lane].code == ERR_ISOLATED);
+        end
+      end
+    end
+
+    a_stale_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ing_reg_stale_drop_o[region]) == stale_records);
+
+    a_isolated_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ing_reg_isolated_drop_o[region]) == isolated_records);
+
     c_refill :
     cover property (@(posedge clk) disable iff (!rst_n) rcm_ing_credit_refill_i[region]);
 
@@ -156,7 +211,10 @@ module cha_ingress_checker
 
   c_data_drop :
   cover property (@(posedge clk) disable iff (!rst_n)
-    ing_err_valid_o && (ing_err_o.code == ERR_UNEXP_DATA));
+    ing_err_valid_o[ING_LANE_DAT+HOST_PORT] && (ing_err_o[ING_LANE_DAT+HOST_PORT].code == ERR_UNEXP_DATA));
+
+  c_all_lanes :
+  cover property (@(posedge clk) disable iff (!rst_n) &ing_err_valid_o[ING_ERR_LANES-1:ING_LANE_REQ]);
 
 endmodule
 

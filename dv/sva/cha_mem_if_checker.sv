@@ -3,43 +3,45 @@
 module cha_mem_if_checker
   import cha_pkg::*;
 (
-  input logic                          clk,
-  input logic                          rst_n,
-  input logic                          trk_mem_rd_valid_i,
-  input cha_mem_rd_t                   trk_mem_rd_i,
-  input logic                          mem_trk_rd_ready_o,
-  input logic                          mem_trk_rd_done_valid_o,
-  input cha_mem_rd_done_t              mem_trk_rd_done_o,
-  input logic                          trk_mem_wr_valid_i,
-  input cha_mem_wr_t                   trk_mem_wr_i,
-  input logic                          mem_trk_wr_ready_o,
-  input logic                          mem_trk_wr_done_valid_o,
-  input cha_trk_t                      mem_trk_wr_done_slot_o,
-  input logic                          mem_dbuf_wr_valid_o,
-  input cha_dbuf_wr_t                  mem_dbuf_wr_o,
-  input logic                          dbuf_mem_wr_ready_i,
-  input logic                          mem_dbuf_rd_valid_o,
-  input cha_trk_t                      mem_dbuf_rd_slot_o,
-  input logic             [BEAT_W-1:0] mem_dbuf_rd_beat_o,
-  input logic                          dbuf_mem_rd_ready_i,
-  input logic                          dbuf_mem_rd_data_valid_i,
-  input logic                          axi_ar_valid_o,
-  input logic                          axi_ar_ready_i,
-  input cha_axi_ax_t                   axi_ar_o,
-  input logic                          axi_r_valid_i,
-  input logic                          axi_r_ready_o,
-  input cha_axi_r_t                    axi_r_i,
-  input logic                          axi_aw_valid_o,
-  input logic                          axi_aw_ready_i,
-  input cha_axi_ax_t                   axi_aw_o,
-  input logic                          axi_w_valid_o,
-  input logic                          axi_w_ready_i,
-  input cha_axi_w_t                    axi_w_o,
-  input logic                          axi_b_valid_i,
-  input logic                          axi_b_ready_o,
-  input logic                          mem_reg_error_o,
-  input logic                          mem_err_valid_o,
-  input cha_err_rec_t                  mem_err_o
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 trk_mem_rd_valid_i,
+    input cha_mem_rd_t                          trk_mem_rd_i,
+    input logic                                 mem_trk_rd_ready_o,
+    input logic                                 mem_trk_rd_done_valid_o,
+    input cha_mem_rd_done_t                     mem_trk_rd_done_o,
+    input logic                                 trk_mem_wr_valid_i,
+    input cha_mem_wr_t                          trk_mem_wr_i,
+    input logic                                 mem_trk_wr_ready_o,
+    input logic                                 mem_trk_wr_done_valid_o,
+    input cha_trk_t                             mem_trk_wr_done_slot_o,
+    input logic                                 mem_dbuf_wr_valid_o,
+    input cha_dbuf_wr_t                         mem_dbuf_wr_o,
+    input logic                                 dbuf_mem_wr_ready_i,
+    input logic                                 mem_dbuf_rd_valid_o,
+    input cha_trk_t                             mem_dbuf_rd_slot_o,
+    input logic             [       BEAT_W-1:0] mem_dbuf_rd_beat_o,
+    input logic                                 dbuf_mem_rd_ready_i,
+    input logic                                 dbuf_mem_rd_data_valid_i,
+    input logic                                 axi_ar_valid_o,
+    input logic                                 axi_ar_ready_i,
+    input cha_axi_ax_t                          axi_ar_o,
+    input logic                                 axi_r_valid_i,
+    input logic                                 axi_r_ready_o,
+    input cha_axi_r_t                           axi_r_i,
+    input logic                                 axi_aw_valid_o,
+    input logic                                 axi_aw_ready_i,
+    input cha_axi_ax_t                          axi_aw_o,
+    input logic                                 axi_w_valid_o,
+    input logic                                 axi_w_ready_i,
+    input cha_axi_w_t                           axi_w_o,
+    input logic                                 axi_b_valid_i,
+    input logic                                 axi_b_ready_o,
+    input cha_axi_b_t                           axi_b_i,
+    input logic             [ NUM_TRACKERS-1:0] r_error_q,
+    input logic                                 mem_reg_error_o,
+    input logic             [MEM_ERR_LANES-1:0] mem_err_valid_o,
+    input cha_err_rec_t     [MEM_ERR_LANES-1:0] mem_err_o
 );
 
   localparam int unsigned TABLE_DEPTH = 2 * WB_ISSUED;
@@ -163,13 +165,13 @@ module cha_mem_if_checker
   assert property (axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(axi_w_o));
   dbuf_wr_stable :
   assert property (mem_dbuf_wr_valid_o && !dbuf_mem_wr_ready_i |=> mem_dbuf_wr_valid_o && $stable(
-    mem_dbuf_wr_o
+      mem_dbuf_wr_o
   ));
   dbuf_rd_stable :
   assert property (mem_dbuf_rd_valid_o && !dbuf_mem_rd_ready_i |=> mem_dbuf_rd_valid_o && $stable(
-    mem_dbuf_rd_slot_o
+      mem_dbuf_rd_slot_o
   ) && $stable(
-    mem_dbuf_rd_beat_o
+      mem_dbuf_rd_beat_o
   ));
 
   // Burst shape
@@ -233,16 +235,30 @@ module cha_mem_if_checker
 
   read_after_write :
   assert property (ar_fire && read_behind_write_q[ar_trk] |-> !line_awaits_b(
-    axi_ar_o.addr[ADDR_W-1:OFFSET_W]
+      axi_ar_o.addr[ADDR_W-1:OFFSET_W]
   ));
 
-  // Errors are logged with a memory code
-  err_code :
-  assert property (mem_err_valid_o |-> (mem_err_o.code == ERR_MEM_RRESP) ||
-                             (mem_err_o.code == ERR_MEM_BRESP) ||
-                             (mem_err_o.code == ERR_MEM_POISON));
+  // Errors are logged with a memory code on their own lane
+  err_read_code :
+  assert property (mem_err_valid_o[MEM_LANE_READ] |->
+                   (mem_err_o[MEM_LANE_READ].code == ERR_MEM_RRESP) ||
+                   (mem_err_o[MEM_LANE_READ].code == ERR_MEM_POISON));
+  err_write_code :
+  assert property (mem_err_valid_o[MEM_LANE_WRITE] |->
+                   (mem_err_o[MEM_LANE_WRITE].code == ERR_MEM_BRESP));
   reg_error_logged :
-  assert property (mem_reg_error_o |-> mem_err_valid_o && (mem_err_o.code != ERR_MEM_POISON));
+  assert property (mem_reg_error_o |-> mem_err_valid_o[MEM_LANE_WRITE] ||
+                   (mem_err_valid_o[MEM_LANE_READ] &&
+                    (mem_err_o[MEM_LANE_READ].code == ERR_MEM_RRESP)));
+
+  // Every R beat with an error or poison and every B error has its record a cycle later
+  err_read_logged :
+  assert property (axi_r_valid_i && axi_r_ready_o &&
+                   (((axi_r_i.resp != AXI_RESP_OKAY) && !r_error_q[cha_trk_t'(axi_r_i.id)]) ||
+                    (axi_r_i.poison != '0)) |=> mem_err_valid_o[MEM_LANE_READ]);
+  err_write_logged :
+  assert property (axi_b_valid_i && axi_b_ready_o && (axi_b_i.resp != AXI_RESP_OKAY) &&
+                   (u_wb_buffer.issued_count_q != '0) |=> mem_err_valid_o[MEM_LANE_WRITE]);
 
   // Queues inside the unit never overflow
   read_queue_room :
@@ -272,21 +288,21 @@ module cha_mem_if_checker
   // Known control outputs
   outputs_known :
   assert property (!$isunknown(
-    {
-      axi_ar_valid_o,
-      axi_aw_valid_o,
-      axi_w_valid_o,
-      axi_r_ready_o,
-      axi_b_ready_o,
-      mem_trk_rd_ready_o,
-      mem_trk_wr_ready_o,
-      mem_trk_rd_done_valid_o,
-      mem_trk_wr_done_valid_o,
-      mem_dbuf_wr_valid_o,
-      mem_dbuf_rd_valid_o,
-      mem_err_valid_o,
-      mem_reg_error_o
-    }
+      {
+        axi_ar_valid_o,
+        axi_aw_valid_o,
+        axi_w_valid_o,
+        axi_r_ready_o,
+        axi_b_ready_o,
+        mem_trk_rd_ready_o,
+        mem_trk_wr_ready_o,
+        mem_trk_rd_done_valid_o,
+        mem_trk_wr_done_valid_o,
+        mem_dbuf_wr_valid_o,
+        mem_dbuf_rd_valid_o,
+        mem_err_valid_o,
+        mem_reg_error_o
+      }
   ));
 
 endmodule

@@ -3,49 +3,47 @@
 module cha_ingress
   import cha_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic              [  INSTANCE_W-1:0]      instance_id_i,
-    input  logic              [   NUM_PORTS-1:0]      port_req_valid_i,
-    input  cha_req_t          [   NUM_PORTS-1:0]      port_req_i,
-    output logic                                      host_req_ready_o,
-    output logic              [ NUM_REGIONS-1:0]      region_credit_o,
-    input  logic              [   NUM_PORTS-1:0]      port_rsp_valid_i,
-    output logic              [   NUM_PORTS-1:0]      port_rsp_ready_o,
-    input  cha_rsp_t          [   NUM_PORTS-1:0]      port_rsp_i,
-    input  logic              [   NUM_PORTS-1:0]      port_dat_valid_i,
-    output logic              [   NUM_PORTS-1:0]      port_dat_ready_o,
-    input  cha_dat_t          [   NUM_PORTS-1:0]      port_dat_i,
-    input  cha_region_state_e [ NUM_REGIONS-1:0]      rcm_ing_state_i,
-    input  cha_epoch_t        [ NUM_REGIONS-1:0]      rcm_ing_epoch_i,
-    input  cha_window_t       [ NUM_REGIONS-1:0][1:0] rcm_ing_window_i,
-    input  logic              [ NUM_REGIONS-1:0]      rcm_ing_credit_refill_i,
-    input  logic                                      sf_ing_init_done_i,
-    output logic              [ NUM_REGIONS-1:0]      ing_rcm_idle_o,
-    output logic              [ NUM_REGIONS-1:0]      ing_reg_stale_drop_o,
-    output logic              [ NUM_REGIONS-1:0]      ing_reg_isolated_drop_o,
-    output logic                                      ing_trk_req_valid_c2_o,
-    output cha_ing_req_t                              ing_trk_req_c2_o,
-    input  logic                                      trk_ing_req_ready_c2_i,
-    output logic                                      ing_rsp_valid_q_o,
-    output cha_ing_rsp_t                              ing_rsp_q_o,
-    output logic                                      ing_dbuf_wr_valid_q_o,
-    output cha_dbuf_wr_t                              ing_dbuf_wr_q_o,
-    input  logic                                      dbuf_ing_wr_ready_q_i,
-    input  logic              [NUM_TRACKERS-1:0]      trk_ing_dat_expect_i,
-    input  cha_port_t         [NUM_TRACKERS-1:0]      trk_ing_dat_port_i,
-    input  logic              [NUM_TRACKERS-1:0]      snp_ing_dat_expect_i,
-    input  cha_port_t         [NUM_TRACKERS-1:0]      snp_ing_dat_port_i,
-    output logic                                      ing_err_valid_o,
-    output cha_err_rec_t                              ing_err_o
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic              [   INSTANCE_W-1:0]                   instance_id_i,
+    input  logic              [    NUM_PORTS-1:0]                   port_req_valid_i,
+    input  cha_req_t          [    NUM_PORTS-1:0]                   port_req_i,
+    output logic                                                    host_req_ready_o,
+    output logic              [  NUM_REGIONS-1:0]                   region_credit_o,
+    input  logic              [    NUM_PORTS-1:0]                   port_rsp_valid_i,
+    output logic              [    NUM_PORTS-1:0]                   port_rsp_ready_o,
+    input  cha_rsp_t          [    NUM_PORTS-1:0]                   port_rsp_i,
+    input  logic              [    NUM_PORTS-1:0]                   port_dat_valid_i,
+    output logic              [    NUM_PORTS-1:0]                   port_dat_ready_o,
+    input  cha_dat_t          [    NUM_PORTS-1:0]                   port_dat_i,
+    input  cha_region_state_e [  NUM_REGIONS-1:0]                   rcm_ing_state_i,
+    input  cha_epoch_t        [  NUM_REGIONS-1:0]                   rcm_ing_epoch_i,
+    input  cha_window_t       [  NUM_REGIONS-1:0][             1:0] rcm_ing_window_i,
+    input  logic              [  NUM_REGIONS-1:0]                   rcm_ing_credit_refill_i,
+    input  logic                                                    sf_ing_init_done_i,
+    output logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle_o,
+    output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
+    output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
+    output logic                                                    ing_trk_req_valid_c2_o,
+    output cha_ing_req_t                                            ing_trk_req_c2_o,
+    input  logic                                                    trk_ing_req_ready_c2_i,
+    output logic                                                    ing_rsp_valid_q_o,
+    output cha_ing_rsp_t                                            ing_rsp_q_o,
+    output logic                                                    ing_dbuf_wr_valid_q_o,
+    output cha_dbuf_wr_t                                            ing_dbuf_wr_q_o,
+    input  logic                                                    dbuf_ing_wr_ready_q_i,
+    input  logic              [ NUM_TRACKERS-1:0]                   trk_ing_dat_expect_i,
+    input  cha_port_t         [ NUM_TRACKERS-1:0]                   trk_ing_dat_port_i,
+    input  logic              [ NUM_TRACKERS-1:0]                   snp_ing_dat_expect_i,
+    input  cha_port_t         [ NUM_TRACKERS-1:0]                   snp_ing_dat_port_i,
+    input  logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc_i,
+    output logic              [ NUM_TRACKERS-1:0][    TXN_ID_W-1:0] ing_mem_txn_id_o,
+    output logic              [ING_ERR_LANES-1:0]                   ing_err_valid_o,
+    output cha_err_rec_t      [ING_ERR_LANES-1:0]                   ing_err_o
 );
 
   localparam int unsigned HOST_FIFO_DEPTH = 2;
   localparam int unsigned HOST_COUNT_W = $clog2(HOST_FIFO_DEPTH + 1);
-  // One error slot per port, and one for the request checks
-  localparam int unsigned ERR_SLOTS = NUM_PORTS + 1;
-  localparam int unsigned CHECK_SLOT = NUM_PORTS;
-  localparam int unsigned ERR_SLOT_W = $clog2(ERR_SLOTS);
 
   // Request sources
   logic         [   NUM_PORTS-1:0]               src_valid;
@@ -122,19 +120,9 @@ module cha_ingress
   logic                                          dat_valid_q;
   cha_dbuf_wr_t                                  dat_q;
 
-  // Error slots
-  logic         [   ERR_SLOTS-1:0]               err_event;
-  cha_err_rec_t [   ERR_SLOTS-1:0]               err_event_rec;
-  logic         [   ERR_SLOTS-1:0]               err_slot_valid_q;
-  cha_err_rec_t [   ERR_SLOTS-1:0]               err_slot_q;
-  logic         [   ERR_SLOTS-1:0]               err_gnt;
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [  ERR_SLOT_W-1:0]               err_gnt_idx;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                          err_gnt_valid;
-  cha_err_rec_t                                  err_win;
-  logic                                          err_valid_q;
-  cha_err_rec_t                                  err_q;
+  // Requester transaction IDs
+  logic                                          handed_q;
+  logic         [    TXN_ID_W-1:0]               handed_txn_id_q;
 
   // Request check, applied to the head of each source
   function automatic logic line_in_window(cha_line_t line, cha_window_t window);
@@ -464,104 +452,79 @@ module cha_ingress
   assign ing_dbuf_wr_valid_q_o = dat_valid_q;
   assign ing_dbuf_wr_q_o = dat_q;
 
-  // Collect error events, requests before responses and data
+  // Collect error records, one lane per check
   always_comb begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      err_event[port] = 1'b0;
-      err_event_rec[port] = '0;
-      if (port < NUM_REGIONS && region_req_stale_drop[port]) begin
-        err_event[port] = 1'b1;
-        err_event_rec[port] = make_record(ERR_STALE_EPOCH, cha_port_t'(port), port_req_i[port].addr,
-                                          port_req_i[port].txn_id);
-      end else if (port < NUM_REGIONS && region_req_isolated_drop[port]) begin
-        err_event[port] = 1'b1;
-        err_event_rec[port] = make_record(ERR_ISOLATED, cha_port_t'(port), port_req_i[port].addr,
-                                          port_req_i[port].txn_id);
-      end else if (rsp_stale_drop[port] || dat_stale_drop[port]) begin
-        err_event[port] = 1'b1;
-        err_event_rec[port] = make_record(
-          ERR_STALE_EPOCH,
-          cha_port_t'(port),
-          '0,
-          rsp_stale_drop[port] ? rsp_hold_q[port].trk_id : dat_hold_q[port].trk_id
-        );
-      end else if (rsp_isolated_drop[port] || dat_isolated_drop[port]) begin
-        err_event[port] = 1'b1;
-        err_event_rec[port] = make_record(
-          ERR_ISOLATED,
-          cha_port_t'(port),
-          '0,
-          rsp_isolated_drop[port] ? rsp_hold_q[port].trk_id : dat_hold_q[port].trk_id
-        );
-      end else if (rsp_range_drop[port]) begin
-        err_event[port] = 1'b1;
-        err_event_rec[port] =
-            make_record(ERR_UNEXP_RSP, cha_port_t'(port), '0, rsp_hold_q[port].trk_id);
-      end else if (dat_unexpected_drop[port]) begin
-        err_event[port] = 1'b1;
-        err_event_rec[port] =
-            make_record(ERR_UNEXP_DATA, cha_port_t'(port), '0, dat_hold_q[port].trk_id);
-      end
-    end
-    err_event[CHECK_SLOT] = req_load && (req_c2_d.error != ERR_NONE);
-    err_event_rec[CHECK_SLOT] =
+    ing_err_valid_o = '0;
+    ing_err_o = '0;
+    ing_err_valid_o[ING_LANE_CHECK] = req_load && (req_c2_d.error != ERR_NONE);
+    ing_err_o[ING_LANE_CHECK] =
         make_record(req_c2_d.error, req_gnt_idx, req_win.addr, req_win.txn_id);
-  end
 
-  // Hold each slot until the arbiter sends it to the log
-  // A slot that is still full drops a new event from the log, while the drop counters still
-  // count it, so that a flood on one port cannot stall the ports.
-  for (genvar slot = 0; slot < ERR_SLOTS; slot++) begin : g_err_slot
-    logic slot_free;
-    assign slot_free = !err_slot_valid_q[slot] || err_gnt[slot];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        err_slot_valid_q[slot] <= 1'b0;
-      end else if (err_event[slot] || err_gnt[slot]) begin
-        err_slot_valid_q[slot] <= err_event[slot] || !slot_free;
-      end
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      ing_err_valid_o[ING_LANE_REQ+region] = region_req_stale_drop[region]
+          || region_req_isolated_drop[region];
+      ing_err_o[ING_LANE_REQ+region] = make_record(
+        region_req_stale_drop[region] ? ERR_STALE_EPOCH : ERR_ISOLATED,
+        cha_port_t'(region),
+        port_req_i[region].addr,
+        port_req_i[region].txn_id
+      );
     end
 
-    always_ff @(posedge clk) begin
-      if (err_event[slot] && slot_free) err_slot_q[slot] <= err_event_rec[slot];
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      ing_err_valid_o[ING_LANE_RSP+port] = rsp_stale_drop[port] || rsp_isolated_drop[port]
+          || rsp_range_drop[port];
+      ing_err_o[ING_LANE_RSP+port] = make_record(
+        rsp_stale_drop[port] ? ERR_STALE_EPOCH
+                               : (rsp_isolated_drop[port] ? ERR_ISOLATED : ERR_UNEXP_RSP),
+        cha_port_t'(port),
+        '0,
+        rsp_hold_q[port].trk_id
+      );
+      ing_err_valid_o[ING_LANE_DAT+port] = dat_stale_drop[port] || dat_isolated_drop[port]
+          || dat_unexpected_drop[port];
+      ing_err_o[ING_LANE_DAT+port] = make_record(
+        dat_stale_drop[port] ? ERR_STALE_EPOCH
+                               : (dat_isolated_drop[port] ? ERR_ISOLATED : ERR_UNEXP_DATA),
+        cha_port_t'(port),
+        '0,
+        dat_hold_q[port].trk_id
+      );
     end
   end
 
-  cha_rr_arb #(
-      .N(ERR_SLOTS)
-  ) u_err_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (err_slot_valid_q),
-      .advance_i  (err_gnt_valid),
-      .gnt_o      (err_gnt),
-      .gnt_idx_o  (err_gnt_idx),
-      .gnt_valid_o(err_gnt_valid)
-  );
-
+  // Keep the transaction ID of the request in each general tracker
+  // The tracker does not show which entry it allocated, so the ID of a request handed over in one
+  // cycle is written to the general entry whose data buffer clear pulses in the next. A clear
+  // pulse without a handed-over request is a walk transaction, which has no requester.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid_q <= 1'b0;
+      handed_q <= 1'b0;
     end else begin
-      err_valid_q <= err_gnt_valid;
+      handed_q <= req_valid_c2_q && trk_ing_req_ready_c2_i;
     end
   end
 
-  cha_onehot_mux #(
-      .T(cha_err_rec_t),
-      .N(ERR_SLOTS)
-  ) u_err_mux (
-      .select_i(err_gnt),
-      .data_i  (err_slot_q),
-      .data_o  (err_win)
-  );
-
   always_ff @(posedge clk) begin
-    if (err_gnt_valid) err_q <= err_win;
+    if (req_valid_c2_q && trk_ing_req_ready_c2_i) handed_txn_id_q <= req_c2_q.txn_id;
   end
 
-  assign ing_err_valid_o = err_valid_q;
-  assign ing_err_o = err_q;
+  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_txn_id
+    if (trk < NUM_GENERAL) begin : g_general
+      logic [TXN_ID_W-1:0] txn_id_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          txn_id_q <= '0;
+        end else if (trk_ing_alloc_i[trk]) begin
+          txn_id_q <= handed_q ? handed_txn_id_q : '0;
+        end
+      end
+
+      assign ing_mem_txn_id_o[trk] = txn_id_q;
+    end else begin : g_victim
+      assign ing_mem_txn_id_o[trk] = '0;
+    end
+  end
 
 endmodule

@@ -3,33 +3,30 @@
 module cha_ingress_region_port
   import cha_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             init_done_i,
-    input  cha_region_state_e                state_i,
-    input  cha_epoch_t                       epoch_i,
-    input  logic                             credit_refill_i,
-    input  logic                             req_valid_i,
-    input  cha_req_t                         req_i,
-    output logic                             req_stale_drop_o,
-    output logic                             req_isolated_drop_o,
-    output logic                             head_valid_o,
-    output cha_req_t                         head_o,
-    input  logic                             head_pop_i,
-    output logic                             credit_o,
-    input  logic                             rsp_stale_drop_i,
-    input  logic                             rsp_isolated_drop_i,
-    input  logic                             dat_stale_drop_i,
-    input  logic                             dat_isolated_drop_i,
-    output logic                             stale_drop_o,
-    output logic                             isolated_drop_o,
-    output logic                             fifo_push_o,
-    output logic                             fifo_overflow_o,
-    output logic              [CREDIT_W-1:0] fifo_count_o
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 init_done_i,
+    input  cha_region_state_e                    state_i,
+    input  cha_epoch_t                           epoch_i,
+    input  logic                                 credit_refill_i,
+    input  logic                                 req_valid_i,
+    input  cha_req_t                             req_i,
+    output logic                                 req_stale_drop_o,
+    output logic                                 req_isolated_drop_o,
+    output logic                                 head_valid_o,
+    output cha_req_t                             head_o,
+    input  logic                                 head_pop_i,
+    output logic                                 credit_o,
+    input  logic                                 rsp_stale_drop_i,
+    input  logic                                 rsp_isolated_drop_i,
+    input  logic                                 dat_stale_drop_i,
+    input  logic                                 dat_isolated_drop_i,
+    output logic              [DROP_COUNT_W-1:0] stale_drop_o,
+    output logic              [DROP_COUNT_W-1:0] isolated_drop_o,
+    output logic                                 fifo_push_o,
+    output logic                                 fifo_overflow_o,
+    output logic              [    CREDIT_W-1:0] fifo_count_o
 );
-
-  localparam int unsigned DROP_OWED_W = 4;
-  localparam logic [DROP_OWED_W-1:0] DROP_OWED_MAX = '1;
 
   logic gate_open;
   logic region_active;
@@ -39,10 +36,6 @@ module cha_ingress_region_port
   logic [CREDIT_W-1:0] credit_owed_q;
   logic [CREDIT_W-1:0] credit_owed_d;
   logic [CREDIT_W:0] credit_owed_sum;
-  logic [DROP_OWED_W-1:0] stale_owed_q;
-  logic [DROP_OWED_W-1:0] stale_owed_d;
-  logic [DROP_OWED_W-1:0] isolated_owed_q;
-  logic [DROP_OWED_W-1:0] isolated_owed_d;
 
   // Isolation gate and epoch check
   assign region_active = (state_i == REGION_ACTIVE);
@@ -98,33 +91,10 @@ module cha_ingress_region_port
     end
   end
 
-  // Drop pulses, one per dropped message
-  function automatic logic [DROP_OWED_W-1:0] drop_owed_next(
-      logic [DROP_OWED_W-1:0] owed, logic req_drop, logic rsp_drop, logic dat_drop);
-    logic [DROP_OWED_W+1:0] sum;
-    sum = (DROP_OWED_W + 2)'(owed) + (DROP_OWED_W + 2)'(req_drop) + (DROP_OWED_W + 2)'(rsp_drop)
-        + (DROP_OWED_W + 2)'(dat_drop) - (DROP_OWED_W + 2)'(owed != '0);
-    if (sum > (DROP_OWED_W + 2)'(DROP_OWED_MAX)) return DROP_OWED_MAX;
-    return sum[DROP_OWED_W-1:0];
-  endfunction
-
-  assign stale_drop_o = (stale_owed_q != '0);
-  assign isolated_drop_o = (isolated_owed_q != '0);
-  assign stale_owed_d = drop_owed_next(
-      stale_owed_q, req_stale_drop_o, rsp_stale_drop_i, dat_stale_drop_i
-  );
-  assign isolated_owed_d = drop_owed_next(
-      isolated_owed_q, req_isolated_drop_o, rsp_isolated_drop_i, dat_isolated_drop_i
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stale_owed_q <= '0;
-      isolated_owed_q <= '0;
-    end else begin
-      stale_owed_q <= stale_owed_d;
-      isolated_owed_q <= isolated_owed_d;
-    end
-  end
+  // Count the drops of this cycle, one per channel
+  assign stale_drop_o = DROP_COUNT_W'(req_stale_drop_o) + DROP_COUNT_W'(rsp_stale_drop_i)
+      + DROP_COUNT_W'(dat_stale_drop_i);
+  assign isolated_drop_o = DROP_COUNT_W'(req_isolated_drop_o) + DROP_COUNT_W'(rsp_isolated_drop_i)
+      + DROP_COUNT_W'(dat_isolated_drop_i);
 
 endmodule

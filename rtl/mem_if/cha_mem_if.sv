@@ -51,10 +51,14 @@ module cha_mem_if
   output logic        axi_b_ready_o,
   input  cha_axi_b_t  axi_b_i,
 
+  // Requester of each tracker, for the error log
+  input cha_port_t [NUM_TRACKERS-1:0]               trk_mem_port_i,
+  input logic      [NUM_TRACKERS-1:0][TXN_ID_W-1:0] ing_mem_txn_id_i,
+
   // Errors
-  output logic         mem_reg_error_o,
-  output logic         mem_err_valid_o,
-  output cha_err_rec_t mem_err_o
+  output logic                              mem_reg_error_o,
+  output logic         [MEM_ERR_LANES-1:0] mem_err_valid_o,
+  output cha_err_rec_t [MEM_ERR_LANES-1:0] mem_err_o
 );
 
   localparam int unsigned R_DEPTH = 2;
@@ -167,7 +171,6 @@ module cha_mem_if
   r_beat_t                 r_head;
   logic                    r_room;
   logic                    r_log;
-  logic                    r_log_room;
   logic                    r_pop;
   logic                    r_write_fire;
   logic                    mark_q;
@@ -190,7 +193,7 @@ module cha_mem_if
     .count_o     (unused_r_count)
   );
 
-  assign axi_r_ready_o = r_room && r_log_room && port_open_q;
+  assign axi_r_ready_o = r_room && port_open_q;
 
   // Mark the slot after the last beat of a read with an RRESP error
   // The mark is a write that enables no byte. The data buffer then sends the line to the
@@ -230,9 +233,10 @@ module cha_mem_if
   end
 
   // Buffer and issue writes
-  logic                   b_allow;
   logic                   b_error_valid;
   cha_line_t              b_error_line;
+  cha_port_t              b_error_port;
+  logic    [TXN_ID_W-1:0] b_error_txn_id;
 
   cha_line_t [PROBES-1:0] probe_line;
 
@@ -246,6 +250,8 @@ module cha_mem_if
     .rst_n               (rst_n),
     .wr_valid_i          (trk_mem_wr_valid_i),
     .wr_i                (trk_mem_wr_i),
+    .wr_port_i           (trk_mem_port_i[trk_mem_wr_i.slot]),
+    .wr_txn_id_i         (ing_mem_txn_id_i[trk_mem_wr_i.slot]),
     .wr_ready_o          (mem_trk_wr_ready_o),
     .wr_done_valid_o     (mem_trk_wr_done_valid_o),
     .wr_done_slot_o      (mem_trk_wr_done_slot_o),
@@ -264,70 +270,44 @@ module cha_mem_if
     .b_valid_i           (axi_b_valid_i),
     .b_ready_o           (axi_b_ready_o),
     .b_i                 (axi_b_i),
-    .b_allow_i           (b_allow),
+    .b_allow_i           (port_open_q),
     .b_error_valid_o     (b_error_valid),
     .b_error_line_o      (b_error_line),
+    .b_error_port_o      (b_error_port),
+    .b_error_txn_id_o    (b_error_txn_id),
     .probe_line_i        (probe_line),
     .probe_hit_o         (probe_hit)
   );
 
-  // Hold each error record until the log takes it
-  // A source may refill its record in the cycle the record leaves. Both acceptance signals depend
-  // on registers only, so no path runs from one AXI channel to another.
-  logic         r_pend_valid_q;
-  cha_err_rec_t r_pend_q;
-  logic         b_pend_valid_q;
-  cha_err_rec_t b_pend_q;
-  logic         out_turn_b_q;
-  logic         out_r;
-  logic         out_b;
-
-  assign out_b = b_pend_valid_q && (!r_pend_valid_q || out_turn_b_q);
-  assign out_r = r_pend_valid_q && !out_b;
-  assign r_log_room = !r_pend_valid_q || out_r;
-  assign b_allow = port_open_q && (!b_pend_valid_q || out_b);
+  // Send the R and B error records on their own lanes
+  // The requester's port and ID are read from the tables at the beat, since a tracker keeps its
+  // request until its read has returned.
   assign r_log = r_fire && (r_first_error || r_beat_poison);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_pend_valid_q <= 1'b0;
-      b_pend_valid_q <= 1'b0;
-      out_turn_b_q   <= 1'b0;
+      mem_err_valid_o <= '0;
+      mem_reg_error_o <= 1'b0;
     end else begin
-      if (r_log || out_r) r_pend_valid_q <= r_log;
-      if (b_error_valid || out_b) b_pend_valid_q <= b_error_valid;
-      if (r_pend_valid_q && b_pend_valid_q) out_turn_b_q <= !out_b;
+      mem_err_valid_o[MEM_LANE_READ] <= r_log;
+      mem_err_valid_o[MEM_LANE_WRITE] <= b_error_valid;
+      mem_reg_error_o <= b_error_valid || (r_fire && r_first_error);
     end
   end
 
   always_ff @(posedge clk) begin
     if (r_log) begin
-      r_pend_q.code   <= r_first_error ? ERR_MEM_RRESP : ERR_MEM_POISON;
-      r_pend_q.port   <= '0;
-      r_pend_q.addr   <= line_addr(read_line_q[r_trk]);
-      r_pend_q.txn_id <= TXN_ID_W'(r_trk);
+      mem_err_o[MEM_LANE_READ].code   <= r_first_error ? ERR_MEM_RRESP : ERR_MEM_POISON;
+      mem_err_o[MEM_LANE_READ].port   <= trk_mem_port_i[r_trk];
+      mem_err_o[MEM_LANE_READ].addr   <= line_addr(read_line_q[r_trk]);
+      mem_err_o[MEM_LANE_READ].txn_id <= ing_mem_txn_id_i[r_trk];
     end
     if (b_error_valid) begin
-      b_pend_q.code   <= ERR_MEM_BRESP;
-      b_pend_q.port   <= '0;
-      b_pend_q.addr   <= line_addr(b_error_line);
-      b_pend_q.txn_id <= '0;
+      mem_err_o[MEM_LANE_WRITE].code   <= ERR_MEM_BRESP;
+      mem_err_o[MEM_LANE_WRITE].port   <= b_error_port;
+      mem_err_o[MEM_LANE_WRITE].addr   <= line_addr(b_error_line);
+      mem_err_o[MEM_LANE_WRITE].txn_id <= b_error_txn_id;
     end
-  end
-
-  // Send one record a cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_err_valid_o <= 1'b0;
-      mem_reg_error_o <= 1'b0;
-    end else begin
-      mem_err_valid_o <= out_r || out_b;
-      mem_reg_error_o <= out_b || (out_r && (r_pend_q.code == ERR_MEM_RRESP));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_r || out_b) mem_err_o <= out_b ? b_pend_q : r_pend_q;
   end
 
 endmodule

@@ -11,9 +11,11 @@ module cha_mem_wb_buffer
   input logic rst_n,
 
   // Copy requests from the tracker
-  input  logic        wr_valid_i,
-  input  cha_mem_wr_t wr_i,
-  output logic        wr_ready_o,
+  input  logic                      wr_valid_i,
+  input  cha_mem_wr_t               wr_i,
+  input  cha_port_t                 wr_port_i,
+  input  logic       [TXN_ID_W-1:0] wr_txn_id_i,
+  output logic                      wr_ready_o,
   output logic        wr_done_valid_o,
   output cha_trk_t    wr_done_slot_o,
 
@@ -39,8 +41,10 @@ module cha_mem_wb_buffer
   input  cha_axi_b_t  b_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic        b_allow_i,
-  output logic        b_error_valid_o,
-  output cha_line_t   b_error_line_o,
+  output logic                      b_error_valid_o,
+  output cha_line_t                 b_error_line_o,
+  output cha_port_t                 b_error_port_o,
+  output logic       [TXN_ID_W-1:0] b_error_txn_id_o,
 
   // Line probes for read-after-write
   input  cha_line_t [PROBES-1:0] probe_line_i,
@@ -57,6 +61,13 @@ module cha_mem_wb_buffer
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
 
   typedef logic [ENTRY_W-1:0] entry_t;
+
+  // A copy request with the requester of its transaction, for the error log
+  typedef struct packed {
+    cha_mem_wr_t         wr;
+    cha_port_t           port;
+    logic [TXN_ID_W-1:0] txn_id;
+  } request_t;
 
   // Clear a clean word only when it is written whole, otherwise OR in the new poison
   function automatic logic [POISON_W-1:0] merge_poison(
@@ -84,16 +95,24 @@ module cha_mem_wb_buffer
   logic        [   WB_LINES-1:0][BEATS-1:0][    BE_W-1:0] entry_strb_q;
   logic        [   WB_LINES-1:0][BEATS-1:0][POISON_W-1:0] entry_poison_q;
   logic        [   WB_LINES-1:0]                          entry_busy;
+  cha_port_t   [   WB_LINES-1:0]                          entry_port_q;
+  logic        [   WB_LINES-1:0][TXN_ID_W-1:0]            entry_txn_id_q;
 
   // Queue copy requests
   logic                                                   req_pop_valid;
   logic                                                   req_pop;
   cha_mem_wr_t                                            req_head;
+  request_t                                               req_push;
+  request_t                                               req_pop_data;
 
   logic        [REQ_COUNT_W-1:0]                          unused_request_count;
 
+  assign req_push.wr = wr_i;
+  assign req_push.port = wr_port_i;
+  assign req_push.txn_id = wr_txn_id_i;
+
   cha_fifo #(
-    .T    (cha_mem_wr_t),
+    .T    (request_t),
     .DEPTH(REQ_DEPTH)
   ) u_request (
     .clk         (clk),
@@ -101,12 +120,14 @@ module cha_mem_wb_buffer
     .flush_i     (1'b0),
     .push_valid_i(wr_valid_i),
     .push_ready_o(wr_ready_o),
-    .push_data_i (wr_i),
+    .push_data_i (req_push),
     .pop_valid_o (req_pop_valid),
     .pop_ready_i (req_pop),
-    .pop_data_o  (req_head),
+    .pop_data_o  (req_pop_data),
     .count_o     (unused_request_count)
   );
+
+  assign req_head = req_pop_data.wr;
 
   // Find a merge target or a free entry
   logic                  order_pop_valid;
@@ -299,6 +320,11 @@ module cha_mem_wb_buffer
       if (copy_alloc && (copy_target == entry_t'(entry))) begin
         entry_line_q[entry] <= req_head.line;
       end
+      // Name the last write merged into the line in its error record
+      if (copy_load && (copy_target == entry_t'(entry))) begin
+        entry_port_q[entry]   <= req_pop_data.port;
+        entry_txn_id_q[entry] <= req_pop_data.txn_id;
+      end
     end
   end
 
@@ -426,6 +452,8 @@ module cha_mem_wb_buffer
 
   // Keep issued lines in AW order until their B
   cha_line_t [     WB_ISSUED-1:0] issued_line_q;
+  cha_port_t [     WB_ISSUED-1:0] issued_port_q;
+  logic      [     WB_ISSUED-1:0][TXN_ID_W-1:0] issued_txn_id_q;
   logic      [     WB_ISSUED-1:0] issued_valid_q;
   logic      [      ISSUED_W-1:0] issued_head_q;
   logic      [      ISSUED_W-1:0] issued_tail_q;
@@ -464,10 +492,14 @@ module cha_mem_wb_buffer
 
   always_ff @(posedge clk) begin
     if (issue_select) issued_line_q[issued_tail_q] <= entry_line_q[order_head];
+    if (issue_select) issued_port_q[issued_tail_q] <= entry_port_q[order_head];
+    if (issue_select) issued_txn_id_q[issued_tail_q] <= entry_txn_id_q[order_head];
   end
 
   assign b_error_valid_o = b_fire && (b_i.resp != AXI_RESP_OKAY);
   assign b_error_line_o  = issued_line_q[issued_head_q];
+  assign b_error_port_o  = issued_port_q[issued_head_q];
+  assign b_error_txn_id_o = issued_txn_id_q[issued_head_q];
 
   // Probe every pending write of a line
   always_comb begin

@@ -226,13 +226,24 @@ package cha_pkg;
     logic [TXN_ID_W-1:0] txn_id;
   } cha_err_rec_t;
 
-  // Error event sources, one record per source per cycle
-  localparam int unsigned ERR_SRC_INGRESS = 0;
-  localparam int unsigned ERR_SRC_TRACKER = 1;
-  localparam int unsigned ERR_SRC_SNOOP = 2;
-  localparam int unsigned ERR_SRC_MEM = 3;
-  localparam int unsigned ERR_SRC_REGION = 4;
-  localparam int unsigned NUM_ERR_SRC = 5;
+  // Error log lanes, one record per lane per cycle, in the order records of one cycle enter
+  localparam int unsigned ING_ERR_LANES = 2 * NUM_PORTS + NUM_REGIONS + 1;
+  localparam int unsigned ING_LANE_CHECK = 0;
+  localparam int unsigned ING_LANE_REQ = 1;
+  localparam int unsigned ING_LANE_RSP = ING_LANE_REQ + NUM_REGIONS;
+  localparam int unsigned ING_LANE_DAT = ING_LANE_RSP + NUM_PORTS;
+  localparam int unsigned MEM_ERR_LANES = 2;
+  localparam int unsigned MEM_LANE_READ = 0;
+  localparam int unsigned MEM_LANE_WRITE = 1;
+  localparam int unsigned ERR_LANE_INGRESS = 0;
+  localparam int unsigned ERR_LANE_TRACKER = ERR_LANE_INGRESS + ING_ERR_LANES;
+  localparam int unsigned ERR_LANE_SNOOP = ERR_LANE_TRACKER + 1;
+  localparam int unsigned ERR_LANE_MEM = ERR_LANE_SNOOP + 1;
+  localparam int unsigned ERR_LANE_TIMEOUT = ERR_LANE_MEM + MEM_ERR_LANES;
+  localparam int unsigned ERR_LANES = ERR_LANE_TIMEOUT + NUM_REGIONS;
+
+  // Drops of one region in one cycle, one a channel
+  localparam int unsigned DROP_COUNT_W = 2;
 
   // Ingress to tracker: one checked request a cycle
   typedef struct packed {

@@ -5,47 +5,48 @@ module cha_error_log
 #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned OVERFLOW_W = 16,
+    parameter int unsigned LANES = ERR_LANES,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic         [NUM_ERR_SRC-1:0] err_valid_i,
-    input  cha_err_rec_t [NUM_ERR_SRC-1:0] err_rec_i,
-    input  logic                           pop_i,
-    output logic                           head_valid_o,
-    output cha_err_rec_t                   head_o,
-    output logic         [    COUNT_W-1:0] count_o,
-    output logic         [ OVERFLOW_W-1:0] overflow_count_o,
-    output logic                           logged_o,
-    output logic                           overflow_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic         [     LANES-1:0] err_valid_i,
+    input  cha_err_rec_t [     LANES-1:0] err_rec_i,
+    input  logic                          pop_i,
+    output logic                          head_valid_o,
+    output cha_err_rec_t                  head_o,
+    output logic         [   COUNT_W-1:0] count_o,
+    output logic         [OVERFLOW_W-1:0] overflow_count_o,
+    output logic                          logged_o,
+    output logic                          overflow_o
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned SRC_COUNT_W = $clog2(NUM_ERR_SRC + 1);
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam logic [OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
 
-  logic         [NUM_ERR_SRC-1:0]                  in_valid_q;
-  cha_err_rec_t [NUM_ERR_SRC-1:0]                  in_rec_q;
-  cha_err_rec_t                                    storage_q        [DEPTH];
-  logic         [      PTR_W-1:0]                  write_ptr_q;
-  logic         [      PTR_W-1:0]                  read_ptr_q;
-  logic         [    COUNT_W-1:0]                  count_q;
-  logic         [ OVERFLOW_W-1:0]                  overflow_count_q;
-  logic         [NUM_ERR_SRC-1:0][SRC_COUNT_W-1:0] offset;
-  logic         [NUM_ERR_SRC-1:0]                  accept;
-  logic         [SRC_COUNT_W-1:0]                  offered;
-  logic         [SRC_COUNT_W-1:0]                  pushed;
-  logic         [SRC_COUNT_W-1:0]                  lost;
-  logic         [      COUNT_W:0]                  space;
-  logic                                            pop_fire;
-  logic         [   OVERFLOW_W:0]                  overflow_sum;
+  logic         [       LANES-1:0]                   in_valid_q;
+  cha_err_rec_t [       LANES-1:0]                   in_rec_q;
+  cha_err_rec_t [       DEPTH-1:0]                   storage_q;
+  logic         [       PTR_W-1:0]                   write_ptr_q;
+  logic         [       PTR_W-1:0]                   read_ptr_q;
+  logic         [     COUNT_W-1:0]                   count_q;
+  logic         [  OVERFLOW_W-1:0]                   overflow_count_q;
+  logic         [       LANES-1:0][LANE_COUNT_W-1:0] offset;
+  logic         [       LANES-1:0]                   accept;
+  logic         [LANE_COUNT_W-1:0]                   offered;
+  logic         [LANE_COUNT_W-1:0]                   pushed;
+  logic         [LANE_COUNT_W-1:0]                   lost;
+  logic         [       COUNT_W:0]                   space;
+  logic                                              pop_fire;
+  logic         [    OVERFLOW_W:0]                   overflow_sum;
 
   // Require a power-of-two depth, because the ring pointers wrap by overflow
   if ((1 << PTR_W) != DEPTH) begin : g_depth_check
     $error("cha_error_log DEPTH must be a power of two");
   end
 
-  // Register the records of every source
+  // Register the records of every lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= '0;
@@ -55,32 +56,52 @@ module cha_error_log
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
-      if (err_valid_i[source]) in_rec_q[source] <= err_rec_i[source];
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (err_valid_i[lane]) in_rec_q[lane] <= err_rec_i[lane];
     end
   end
 
-  // Place the records of one cycle side by side after the tail
+  // Give each record its place after the tail, in lane order
+  // Each lane counts the valid lanes ahead of it on its own instead of adding to the count of the
+  // lane before, so the counts are parallel trees and not one chain.
   assign pop_fire = pop_i && (count_q != '0);
   assign space = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(pop_fire);
 
   always_comb begin
-    offered = '0;
-    pushed  = '0;
-    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
-      offset[source] = offered;
-      accept[source] = in_valid_q[source] && ((COUNT_W + 1)'(offered) < space);
-      offered = offered + SRC_COUNT_W'(in_valid_q[source]);
-      pushed = pushed + SRC_COUNT_W'(accept[source]);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      offset[lane] = LANE_COUNT_W'($countones(in_valid_q & LANES'((64'(1) << lane) - 1)));
+      accept[lane] = in_valid_q[lane] && ((COUNT_W + 1)'(offset[lane]) < space);
     end
-    lost = offered - pushed;
+    offered = LANE_COUNT_W'($countones(in_valid_q));
+    pushed  = LANE_COUNT_W'($countones(accept));
+    lost    = offered - pushed;
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
-      if (accept[source]) begin
-        storage_q[write_ptr_q+PTR_W'(offset[source])] <= in_rec_q[source];
+  // Write every accepted record into its entry
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    logic         [PTR_W-1:0] distance;
+    logic         [LANES-1:0] select;
+    cha_err_rec_t             record;
+
+    assign distance = PTR_W'(entry) - write_ptr_q;
+
+    always_comb begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        select[lane] = accept[lane] && ((COUNT_W + 1)'(offset[lane]) == (COUNT_W + 1)'(distance));
       end
+    end
+
+    cha_onehot_mux #(
+        .T(cha_err_rec_t),
+        .N(LANES)
+    ) u_select (
+        .select_i(select),
+        .data_i  (in_rec_q),
+        .data_o  (record)
+    );
+
+    always_ff @(posedge clk) begin
+      if (select != '0) storage_q[entry] <= record;
     end
   end
 

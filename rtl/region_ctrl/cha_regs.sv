@@ -3,36 +3,36 @@
 module cha_regs
   import cha_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      apb_psel_i,
-    input  logic                                      apb_penable_i,
-    input  logic                                      apb_pwrite_i,
-    input  logic              [  APB_ADDR_W-1:0]      apb_paddr_i,
-    input  logic              [  APB_DATA_W-1:0]      apb_pwdata_i,
-    input  logic              [APB_DATA_W/8-1:0]      apb_pstrb_i,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   apb_psel_i,
+    input  logic                                                   apb_penable_i,
+    input  logic                                                   apb_pwrite_i,
+    input  logic              [  APB_ADDR_W-1:0]                   apb_paddr_i,
+    input  logic              [  APB_DATA_W-1:0]                   apb_pwdata_i,
+    input  logic              [APB_DATA_W/8-1:0]                   apb_pstrb_i,
     // Protection attributes are accepted and not checked
     // verilator lint_off UNUSEDSIGNAL
-    input  logic              [             2:0]      apb_pprot_i,
+    input  logic              [             2:0]                   apb_pprot_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic              [  APB_DATA_W-1:0]      apb_prdata_o,
-    output logic                                      apb_pready_o,
-    output logic                                      apb_pslverr_o,
-    output logic                                      irq_o,
-    input  cha_region_state_e [ NUM_REGIONS-1:0]      rcm_reg_state_i,
-    input  cha_epoch_t        [ NUM_REGIONS-1:0]      rcm_reg_epoch_i,
-    input  logic              [ NUM_REGIONS-1:0]      rcm_reg_quiesce_done_i,
-    input  logic              [ NUM_REGIONS-1:0]      rcm_reg_failed_i,
-    output logic              [ NUM_REGIONS-1:0]      reg_rcm_quiesce_o,
-    output logic              [ NUM_REGIONS-1:0]      reg_rcm_enable_o,
-    output cha_window_t       [ NUM_REGIONS-1:0][1:0] reg_rcm_window_o,
-    output logic              [   TIMEOUT_W-1:0]      reg_timeout_o,
-    output logic              [WALK_LIMIT_W-1:0]      reg_walk_limit_o,
-    input  logic              [ NUM_REGIONS-1:0]      ing_reg_stale_drop_i,
-    input  logic              [ NUM_REGIONS-1:0]      ing_reg_isolated_drop_i,
-    input  logic                                      mem_reg_error_i,
-    input  logic              [ NUM_ERR_SRC-1:0]      err_valid_i,
-    input  cha_err_rec_t      [ NUM_ERR_SRC-1:0]      err_rec_i
+    output logic              [  APB_DATA_W-1:0]                   apb_prdata_o,
+    output logic                                                   apb_pready_o,
+    output logic                                                   apb_pslverr_o,
+    output logic                                                   irq_o,
+    input  cha_region_state_e [ NUM_REGIONS-1:0]                   rcm_reg_state_i,
+    input  cha_epoch_t        [ NUM_REGIONS-1:0]                   rcm_reg_epoch_i,
+    input  logic              [ NUM_REGIONS-1:0]                   rcm_reg_quiesce_done_i,
+    input  logic              [ NUM_REGIONS-1:0]                   rcm_reg_failed_i,
+    output logic              [ NUM_REGIONS-1:0]                   reg_rcm_quiesce_o,
+    output logic              [ NUM_REGIONS-1:0]                   reg_rcm_enable_o,
+    output cha_window_t       [ NUM_REGIONS-1:0][             1:0] reg_rcm_window_o,
+    output logic              [   TIMEOUT_W-1:0]                   reg_timeout_o,
+    output logic              [WALK_LIMIT_W-1:0]                   reg_walk_limit_o,
+    input  logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_i,
+    input  logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_i,
+    input  logic                                                   mem_reg_error_i,
+    input  logic              [   ERR_LANES-1:0]                   err_valid_i,
+    input  cha_err_rec_t      [   ERR_LANES-1:0]                   err_rec_i
 );
 
   // Register offsets
@@ -76,7 +76,7 @@ module cha_regs
   localparam logic [COUNTER_W-1:0] COUNTER_MAX = '1;
   localparam int unsigned LINE_LO_W = 32 - OFFSET_W;
   localparam int unsigned LINE_HI_W = LINE_W - LINE_LO_W;
-  localparam int unsigned SRC_COUNT_W = $clog2(NUM_ERR_SRC + 1);
+  localparam int unsigned LANE_COUNT_W = $clog2(ERR_LANES + 1);
 
   // Interrupt status bits
   localparam int unsigned IRQ_QUIESCE_LSB = 0;
@@ -117,7 +117,9 @@ module cha_regs
   logic         [ NUM_REGIONS-1:0][COUNTER_W-1:0] drop_stale_q;
   logic         [ NUM_REGIONS-1:0][COUNTER_W-1:0] drop_isolated_q;
   logic         [   COUNTER_W-1:0]                drop_unexpected_q;
-  logic         [ SRC_COUNT_W-1:0]                unexpected_events;
+  logic         [   ERR_LANES-1:0]                unexpected_lane;
+  logic         [LANE_COUNT_W-1:0]                unexpected_events;
+  logic                                           command_refused;
 
   logic                                           log_pop;
   logic                                           log_head_valid;
@@ -270,7 +272,11 @@ module cha_regs
     end
   end
 
-  assign write_ok = apb_write && addr_mapped && addr_writable;
+  // Refuse a command that asks for quiesce and enable at once
+  assign command_refused = region_hit && (region_offset == REG_CMD) && apb_pstrb_i[0]
+      && (apb_pwdata_i[1:0] == 2'b11);
+
+  assign write_ok = apb_write && addr_mapped && addr_writable && !command_refused;
 
   // Capture read data and the error response in the setup phase
   // PREADY is always high, so the access phase is one cycle and reads what the setup phase saw.
@@ -280,7 +286,7 @@ module cha_regs
       pslverr_q <= 1'b0;
     end else if (apb_setup) begin
       prdata_q  <= apb_pwrite_i ? '0 : read_value;
-      pslverr_q <= !addr_mapped || (apb_pwrite_i && !addr_writable);
+      pslverr_q <= !addr_mapped || (apb_pwrite_i && (!addr_writable || command_refused));
     end
   end
 
@@ -412,11 +418,13 @@ module cha_regs
         drop_stale_q[region] <= '0;
         drop_isolated_q[region] <= '0;
       end else begin
-        if (ing_reg_stale_drop_i[region]) begin
-          drop_stale_q[region] <= saturating_add(drop_stale_q[region], COUNTER_W'(1));
+        if (ing_reg_stale_drop_i[region] != '0) begin
+          drop_stale_q[region] <=
+              saturating_add(drop_stale_q[region], COUNTER_W'(ing_reg_stale_drop_i[region]));
         end
-        if (ing_reg_isolated_drop_i[region]) begin
-          drop_isolated_q[region] <= saturating_add(drop_isolated_q[region], COUNTER_W'(1));
+        if (ing_reg_isolated_drop_i[region] != '0) begin
+          drop_isolated_q[region] <=
+              saturating_add(drop_isolated_q[region], COUNTER_W'(ing_reg_isolated_drop_i[region]));
         end
       end
     end
@@ -428,13 +436,11 @@ module cha_regs
 
   // Unexpected responses and data, counted from the error records
   always_comb begin
-    unexpected_events = '0;
-    for (int unsigned source = 0; source < NUM_ERR_SRC; source++) begin
-      if (err_valid_i[source] && ((err_rec_i[source].code == ERR_UNEXP_RSP)
-          || (err_rec_i[source].code == ERR_UNEXP_DATA))) begin
-        unexpected_events = unexpected_events + 1'b1;
-      end
+    for (int unsigned lane = 0; lane < ERR_LANES; lane++) begin
+      unexpected_lane[lane] = err_valid_i[lane] && ((err_rec_i[lane].code == ERR_UNEXP_RSP)
+          || (err_rec_i[lane].code == ERR_UNEXP_DATA));
     end
+    unexpected_events = LANE_COUNT_W'($countones(unexpected_lane));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,7 +456,8 @@ module cha_regs
 
   cha_error_log #(
       .DEPTH     (LOG_DEPTH),
-      .OVERFLOW_W(OVERFLOW_W)
+      .OVERFLOW_W(OVERFLOW_W),
+      .LANES     (ERR_LANES)
   ) u_error_log (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -26,6 +26,7 @@ module cha_snoop_engine
   input  logic              [ NUM_REGIONS-1:0] rsp_snp_stall_i,
   input  cha_region_state_e [ NUM_REGIONS-1:0] rcm_snp_state_i,
   input  logic              [   TIMEOUT_W-1:0] reg_snp_timeout_i,
+  input  logic              [NUM_TRACKERS-1:0] trk_snp_alloc_i,
   output logic              [ NUM_REGIONS-1:0] snp_rcm_expire_o,
   output logic              [ NUM_REGIONS-1:0] snp_rcm_idle_o,
   output logic                                 snp_err_valid_o,
@@ -194,19 +195,74 @@ module cha_snoop_engine
     assign snp_ing_dat_port_o[trk] = out_port_q[trk];
   end
 
+  // Keep the line of the last snoop or recall of each tracker's transaction
+  // A tracker's allocation forgets the line, so an answer to a tracker that sent no snoop in its
+  // transaction is logged with address 0. The RAM read is bypassed when a snoop of the same
+  // tracker is written in the cycle of the read.
+  logic      [NUM_TRACKERS-1:0] line_known_q;
+  cha_line_t                    line_read;
+  logic                         line_bypass_q;
+  cha_line_t                    line_bypass_value_q;
+  logic                         err_known_q;
+  logic                         unexpected;
+  cha_err_rec_t                 err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_known_q <= '0;
+    end else begin
+      for (int unsigned trk = 0; trk < NUM_TRACKERS; trk++) begin
+        if (cmd_fire && (trk_snp_cmd_i.trk == cha_trk_t'(trk))) begin
+          line_known_q[trk] <= 1'b1;
+        end else if (trk_snp_alloc_i[trk]) begin
+          line_known_q[trk] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  cha_ram_1r1w #(
+    .DEPTH(NUM_TRACKERS),
+    .WIDTH(LINE_W)
+  ) u_line (
+    .clk      (clk),
+    .rd_en_i  (rsp_snoop),
+    .rd_addr_i(ing_snp_rsp_q_i.trk),
+    .rd_data_o(line_read),
+    .wr_en_i  (cmd_fire),
+    .wr_addr_i(trk_snp_cmd_i.trk),
+    .wr_data_i(trk_snp_cmd_i.line),
+    .wr_mask_i('1)
+  );
+
   // Report answers that nobody waits for
+  assign unexpected = rsp_snoop && !rsp_from_failed && !(|rsp_match);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_err_valid_o <= 1'b0;
-      snp_err_o <= '0;
     end else begin
-      snp_err_valid_o <= rsp_snoop && !rsp_from_failed && !(|rsp_match);
-      if (rsp_snoop) begin
-        snp_err_o.code   <= ERR_UNEXP_RSP;
-        snp_err_o.port   <= ing_snp_rsp_q_i.port;
-        snp_err_o.addr   <= '0;
-        snp_err_o.txn_id <= TXN_ID_W'(ing_snp_rsp_q_i.trk);
-      end
+      snp_err_valid_o <= unexpected;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unexpected) begin
+      err_q.code <= ERR_UNEXP_RSP;
+      err_q.port <= ing_snp_rsp_q_i.port;
+      err_q.addr <= '0;
+      err_q.txn_id <= TXN_ID_W'(ing_snp_rsp_q_i.trk);
+      err_known_q <= line_known_q[ing_snp_rsp_q_i.trk]
+          || (cmd_fire && (trk_snp_cmd_i.trk == ing_snp_rsp_q_i.trk));
+      line_bypass_q <= cmd_fire && (trk_snp_cmd_i.trk == ing_snp_rsp_q_i.trk);
+      line_bypass_value_q <= trk_snp_cmd_i.line;
+    end
+  end
+
+  always_comb begin
+    snp_err_o = err_q;
+    if (err_known_q) begin
+      snp_err_o.addr = line_addr(line_bypass_q ? line_bypass_value_q : line_read);
     end
   end
 

@@ -154,10 +154,11 @@ module cha_top
   cha_dbuf_wr_t      ing_dbuf_wr_q;
   logic              dbuf_ing_wr_ready_q;
   logic [NUM_REGIONS-1:0] ing_rcm_idle;
-  logic [NUM_REGIONS-1:0] ing_reg_stale_drop;
-  logic [NUM_REGIONS-1:0] ing_reg_isolated_drop;
-  logic              ing_err_valid;
-  cha_err_rec_t      ing_err;
+  logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
+  logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
+  logic [NUM_TRACKERS-1:0][TXN_ID_W-1:0]    ing_mem_txn_id;
+  logic         [ING_ERR_LANES-1:0] ing_err_valid;
+  cha_err_rec_t [ING_ERR_LANES-1:0] ing_err;
 
   // Tracker
   logic [NUM_TRACKERS-1:0]              trk_ing_dat_expect;
@@ -248,8 +249,8 @@ module cha_top
 
   // Response unit and memory interface
   logic [NUM_REGIONS-1:0]               rsp_rcm_idle;
-  logic              mem_err_valid;
-  cha_err_rec_t      mem_err;
+  logic         [MEM_ERR_LANES-1:0] mem_err_valid;
+  cha_err_rec_t [MEM_ERR_LANES-1:0] mem_err;
   logic              mem_reg_error;
 
   cha_ingress u_ingress (
@@ -286,6 +287,8 @@ module cha_top
     .trk_ing_dat_port_i      (trk_ing_dat_port),
     .snp_ing_dat_expect_i    (snp_ing_dat_expect),
     .snp_ing_dat_port_i      (snp_ing_dat_port),
+    .trk_ing_alloc_i         (trk_dbuf_clear[NUM_GENERAL-1:0]),
+    .ing_mem_txn_id_o        (ing_mem_txn_id),
     .ing_err_valid_o         (ing_err_valid),
     .ing_err_o               (ing_err)
   );
@@ -394,6 +397,7 @@ module cha_top
     .rcm_snp_state_i       (rcm_state),
     .rsp_snp_stall_i       (rsp_snp_stall),
     .reg_snp_timeout_i     (reg_timeout),
+    .trk_snp_alloc_i       (trk_dbuf_clear),
     .snp_rcm_expire_o      (snp_rcm_expire),
     .snp_rcm_idle_o        (snp_rcm_idle),
     .snp_err_valid_o       (snp_err_valid),
@@ -437,6 +441,8 @@ module cha_top
     .axi_b_valid_i           (axi_b_valid_i),
     .axi_b_ready_o           (axi_b_ready_o),
     .axi_b_i                 (axi_b_i),
+    .trk_mem_port_i          (trk_ing_dat_port),
+    .ing_mem_txn_id_i        (ing_mem_txn_id),
     .mem_reg_error_o         (mem_reg_error),
     .mem_err_valid_o         (mem_err_valid),
     .mem_err_o               (mem_err)
@@ -535,23 +541,26 @@ module cha_top
     .walk_rcm_done_o         (walk_rcm_done)
   );
 
-  // Error records by source
-  logic         [NUM_ERR_SRC-1:0] err_valid;
-  cha_err_rec_t [NUM_ERR_SRC-1:0] err_rec;
+  // Error log lanes, with one timeout record per failing region
+  logic         [ERR_LANES-1:0] err_valid;
+  cha_err_rec_t [ERR_LANES-1:0] err_rec;
 
   always_comb begin
     err_valid = '0;
     err_rec = '0;
-    err_valid[ERR_SRC_INGRESS] = ing_err_valid;
-    err_rec[ERR_SRC_INGRESS] = ing_err;
-    err_valid[ERR_SRC_TRACKER] = trk_err_valid;
-    err_rec[ERR_SRC_TRACKER] = trk_err;
-    err_valid[ERR_SRC_SNOOP] = snp_err_valid;
-    err_rec[ERR_SRC_SNOOP] = snp_err;
-    err_valid[ERR_SRC_MEM] = mem_err_valid;
-    err_rec[ERR_SRC_MEM] = mem_err;
-    err_valid[ERR_SRC_REGION] = (rcm_fail_pulse != '0);
-    err_rec[ERR_SRC_REGION] = region_fail_record(rcm_fail_pulse);
+    err_valid[ERR_LANE_INGRESS+:ING_ERR_LANES] = ing_err_valid;
+    err_rec[ERR_LANE_INGRESS+:ING_ERR_LANES] = ing_err;
+    err_valid[ERR_LANE_TRACKER] = trk_err_valid;
+    err_rec[ERR_LANE_TRACKER] = trk_err;
+    err_valid[ERR_LANE_SNOOP] = snp_err_valid;
+    err_rec[ERR_LANE_SNOOP] = snp_err;
+    err_valid[ERR_LANE_MEM+:MEM_ERR_LANES] = mem_err_valid;
+    err_rec[ERR_LANE_MEM+:MEM_ERR_LANES] = mem_err;
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      err_valid[ERR_LANE_TIMEOUT+region] = rcm_fail_pulse[region];
+      err_rec[ERR_LANE_TIMEOUT+region].code = ERR_TIMEOUT;
+      err_rec[ERR_LANE_TIMEOUT+region].port = cha_port_t'(region);
+    end
   end
 
   cha_regs u_regs (
@@ -583,16 +592,5 @@ module cha_top
     .err_valid_i             (err_valid),
     .err_rec_i               (err_rec)
   );
-
-  // Timeout record for the error log
-  function automatic cha_err_rec_t region_fail_record(logic [NUM_REGIONS-1:0] fail_pulse);
-    cha_err_rec_t record;
-    record = '0;
-    record.code = ERR_TIMEOUT;
-    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
-      if (fail_pulse[region]) record.port = cha_port_t'(region);
-    end
-    return record;
-  endfunction
 
 endmodule

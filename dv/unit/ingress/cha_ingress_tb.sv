@@ -18,38 +18,40 @@ module cha_ingress_tb;
   end
 
   // Ingress ports
-  logic              [   NUM_PORTS-1:0]      port_req_valid;
-  cha_req_t          [   NUM_PORTS-1:0]      port_req;
-  logic                                      host_req_ready;
-  logic              [ NUM_REGIONS-1:0]      region_credit;
-  logic              [   NUM_PORTS-1:0]      port_rsp_valid;
-  logic              [   NUM_PORTS-1:0]      port_rsp_ready;
-  cha_rsp_t          [   NUM_PORTS-1:0]      port_rsp;
-  logic              [   NUM_PORTS-1:0]      port_dat_valid;
-  logic              [   NUM_PORTS-1:0]      port_dat_ready;
-  cha_dat_t          [   NUM_PORTS-1:0]      port_dat;
-  cha_region_state_e [ NUM_REGIONS-1:0]      rcm_state;
-  cha_epoch_t        [ NUM_REGIONS-1:0]      rcm_epoch;
-  cha_window_t       [ NUM_REGIONS-1:0][1:0] rcm_window;
-  logic              [ NUM_REGIONS-1:0]      rcm_credit_refill;
-  logic                                      sf_init_done;
-  logic              [ NUM_REGIONS-1:0]      ing_rcm_idle;
-  logic              [ NUM_REGIONS-1:0]      ing_reg_stale_drop;
-  logic              [ NUM_REGIONS-1:0]      ing_reg_isolated_drop;
-  logic                                      ing_trk_req_valid_c2;
-  cha_ing_req_t                              ing_trk_req_c2;
-  logic                                      trk_ing_req_ready_c2;
-  logic                                      ing_rsp_valid_q;
-  cha_ing_rsp_t                              ing_rsp_q;
-  logic                                      ing_dbuf_wr_valid_q;
-  cha_dbuf_wr_t                              ing_dbuf_wr_q;
-  logic                                      dbuf_ing_wr_ready_q;
-  logic              [NUM_TRACKERS-1:0]      trk_ing_dat_expect;
-  cha_port_t         [NUM_TRACKERS-1:0]      trk_ing_dat_port;
-  logic              [NUM_TRACKERS-1:0]      snp_ing_dat_expect;
-  cha_port_t         [NUM_TRACKERS-1:0]      snp_ing_dat_port;
-  logic                                      ing_err_valid;
-  cha_err_rec_t                              ing_err;
+  logic              [    NUM_PORTS-1:0]                   port_req_valid;
+  cha_req_t          [    NUM_PORTS-1:0]                   port_req;
+  logic                                                    host_req_ready;
+  logic              [  NUM_REGIONS-1:0]                   region_credit;
+  logic              [    NUM_PORTS-1:0]                   port_rsp_valid;
+  logic              [    NUM_PORTS-1:0]                   port_rsp_ready;
+  cha_rsp_t          [    NUM_PORTS-1:0]                   port_rsp;
+  logic              [    NUM_PORTS-1:0]                   port_dat_valid;
+  logic              [    NUM_PORTS-1:0]                   port_dat_ready;
+  cha_dat_t          [    NUM_PORTS-1:0]                   port_dat;
+  cha_region_state_e [  NUM_REGIONS-1:0]                   rcm_state;
+  cha_epoch_t        [  NUM_REGIONS-1:0]                   rcm_epoch;
+  cha_window_t       [  NUM_REGIONS-1:0][             1:0] rcm_window;
+  logic              [  NUM_REGIONS-1:0]                   rcm_credit_refill;
+  logic                                                    sf_init_done;
+  logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle;
+  logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
+  logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
+  logic                                                    ing_trk_req_valid_c2;
+  cha_ing_req_t                                            ing_trk_req_c2;
+  logic                                                    trk_ing_req_ready_c2;
+  logic                                                    ing_rsp_valid_q;
+  cha_ing_rsp_t                                            ing_rsp_q;
+  logic                                                    ing_dbuf_wr_valid_q;
+  cha_dbuf_wr_t                                            ing_dbuf_wr_q;
+  logic                                                    dbuf_ing_wr_ready_q;
+  logic              [ NUM_TRACKERS-1:0]                   trk_ing_dat_expect;
+  cha_port_t         [ NUM_TRACKERS-1:0]                   trk_ing_dat_port;
+  logic              [ NUM_TRACKERS-1:0]                   snp_ing_dat_expect;
+  cha_port_t         [ NUM_TRACKERS-1:0]                   snp_ing_dat_port;
+  logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc;
+  logic              [ NUM_TRACKERS-1:0][    TXN_ID_W-1:0] ing_mem_txn_id;
+  logic              [ING_ERR_LANES-1:0]                   ing_err_valid;
+  cha_err_rec_t      [ING_ERR_LANES-1:0]                   ing_err;
 
   cha_ingress dut (
       .clk                    (clk),
@@ -85,6 +87,8 @@ module cha_ingress_tb;
       .trk_ing_dat_port_i     (trk_ing_dat_port),
       .snp_ing_dat_expect_i   (snp_ing_dat_expect),
       .snp_ing_dat_port_i     (snp_ing_dat_port),
+      .trk_ing_alloc_i        (trk_ing_alloc),
+      .ing_mem_txn_id_o       (ing_mem_txn_id),
       .ing_err_valid_o        (ing_err_valid),
       .ing_err_o              (ing_err)
   );
@@ -112,6 +116,9 @@ module cha_ingress_tb;
   int           stale_pulses   [NUM_REGIONS];
   int           isolated_pulses[NUM_REGIONS];
   int           tracker_takes;
+  int           records_seen   [  cha_err_e];
+  bit           tracker_alloc;
+  int           alloc_checks;
   int           host_takes;
   int           cycles_busy;
 
@@ -213,12 +220,20 @@ module cha_ingress_tb;
         check(port >= 0, "data beat matches the head of one port's expected beats");
         if (port >= 0) void'(expected_dat[port].pop_front());
       end
-      if (ing_err_valid) begin
-        if (!expected_err.exists(ing_err.code) || expected_err[ing_err.code] == 0) begin
-          check(1'b0, $sformatf(
-                "unexpected error record %s from port %0d", ing_err.code.name(), ing_err.port));
-        end else begin
-          expected_err[ing_err.code]--;
+      for (int lane = 0; lane < ING_ERR_LANES; lane++) begin
+        if (ing_err_valid[lane]) begin
+          cha_err_e code;
+          code = ing_err[lane].code;
+          check(int'(ing_err[lane].port) == lane_port(lane), $sformatf(
+                "lane %0d record names port %0d", lane, ing_err[lane].port));
+          if (records_seen.exists(code)) records_seen[code]++;
+          else records_seen[code] = 1;
+          if (!expected_err.exists(code) || expected_err[code] == 0) begin
+            check(1'b0, $sformatf(
+                  "unexpected error record %s from port %0d", code.name(), ing_err[lane].port));
+          end else begin
+            expected_err[code]--;
+          end
         end
       end
       for (int region = 0; region < NUM_REGIONS; region++) begin
@@ -226,8 +241,8 @@ module cha_ingress_tb;
           credits_seen[region]++;
           credits_held[region]++;
         end
-        if (ing_reg_stale_drop[region]) stale_pulses[region]++;
-        if (ing_reg_isolated_drop[region]) isolated_pulses[region]++;
+        stale_pulses[region] += int'(ing_reg_stale_drop[region]);
+        isolated_pulses[region] += int'(ing_reg_isolated_drop[region]);
       end
     end
   end
@@ -236,6 +251,46 @@ module cha_ingress_tb;
     #1;
     trk_ing_req_ready_c2 = !tracker_stall && (tracker_random ? ($urandom_range(3) != 0) : 1'b1);
     dbuf_ing_wr_ready_q  = dbuf_random ? ($urandom_range(2) != 0) : 1'b1;
+  end
+
+  // Port that a lane's records must name; the request check lane may name any port
+  function automatic int lane_port(int lane);
+    int port;
+    port = -1;
+    if (lane >= ING_LANE_DAT) port = lane - ING_LANE_DAT;
+    else if (lane >= ING_LANE_RSP) port = lane - ING_LANE_RSP;
+    else if (lane >= ING_LANE_REQ) port = lane - ING_LANE_REQ;
+    else port = int'(ing_err[lane].port);
+    return port;
+  endfunction
+
+  // Tracker allocation: a handed-over request takes a random general entry in the next cycle
+  always @(posedge clk) begin
+    int entry;
+    logic [TXN_ID_W-1:0] txn_id;
+    bit handed;
+    bit handed_failed;
+    handed = rst_n && ing_trk_req_valid_c2 && trk_ing_req_ready_c2;
+    handed_failed = (ing_trk_req_c2.port < cha_port_t'(NUM_REGIONS))
+        && (rcm_state[ing_trk_req_c2.port] == REGION_FAILED);
+    txn_id = ing_trk_req_c2.txn_id;
+    #1;
+    trk_ing_alloc = '0;
+    if (handed && tracker_alloc && !handed_failed) begin
+      entry = $urandom_range(NUM_GENERAL - 1);
+      trk_ing_alloc[entry] = 1'b1;
+      fork
+        automatic int e = entry;
+        automatic logic [TXN_ID_W-1:0] t = txn_id;
+        begin
+          @(posedge clk);
+          #1;
+          alloc_checks++;
+          check(ing_mem_txn_id[e] == t, $sformatf(
+                "tracker %0d holds transaction ID %0d, expected %0d", e, ing_mem_txn_id[e], t));
+        end
+      join_none
+    end
   end
 
   function automatic void expect_error(cha_err_e code);
@@ -622,6 +677,108 @@ module cha_ingress_tb;
     wait_drained();
   endtask
 
+  // A flood of errors on every channel of every port, every cycle, loses no record and no count
+  task automatic test_error_flood();
+    int stale_before[NUM_REGIONS];
+    int isolated_before[NUM_REGIONS];
+    int records_before[cha_err_e];
+    int cycles;
+    cycles = 64;
+    $display("ingress: errors on every channel of every port for %0d cycles", cycles);
+    for (int region = 0; region < FAIL_REGION; region++) begin
+      if (rcm_state[region] != REGION_ACTIVE) enable_region(region);
+    end
+    rcm_state[FAIL_REGION] = REGION_ISOLATED;
+    trk_ing_dat_expect = '0;
+    snp_ing_dat_expect = '0;
+    foreach (stale_pulses[region]) stale_before[region] = stale_pulses[region];
+    foreach (isolated_pulses[region]) isolated_before[region] = isolated_pulses[region];
+    records_before = records_seen;
+    for (int serial = 0; serial < cycles; serial++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        cha_req_t request;
+        cha_rsp_t response;
+        cha_dat_t beat;
+        bit stale;
+        bit open;
+        open  = (port == HOST_PORT) || (rcm_state[port] == REGION_ACTIVE);
+        stale = (port < NUM_REGIONS) && open;
+        if (port < NUM_REGIONS) begin
+          request = make_request(port, serial, 1'b1);
+          request.epoch = rcm_epoch[port] + 2'd2;
+          port_req_valid[port] = 1'b1;
+          port_req[port] = request;
+          expect_error(stale ? ERR_STALE_EPOCH : ERR_ISOLATED);
+        end
+        response = '0;
+        response.opcode = RSP_ACK;
+        response.trk_id = stale ? TXN_ID_W'(serial % NUM_TRACKERS) : TXN_ID_W'(NUM_TRACKERS + serial);
+        response.epoch = (port < NUM_REGIONS) ? rcm_epoch[port] + 2'd1 : '0;
+        port_rsp_valid[port] = 1'b1;
+        port_rsp[port] = response;
+        if (port == HOST_PORT) expect_error(ERR_UNEXP_RSP);
+        else expect_error(stale ? ERR_STALE_EPOCH : ERR_ISOLATED);
+        beat = '0;
+        beat.trk_id = TXN_ID_W'(serial % NUM_TRACKERS);
+        beat.epoch = (port < NUM_REGIONS) ? rcm_epoch[port] + 2'd3 : '0;
+        port_dat_valid[port] = 1'b1;
+        port_dat[port] = beat;
+        if (port == HOST_PORT) expect_error(ERR_UNEXP_DATA);
+        else expect_error(stale ? ERR_STALE_EPOCH : ERR_ISOLATED);
+      end
+      @(negedge clk);
+      check(&port_rsp_ready && &port_dat_ready, "dropped messages are taken every cycle");
+      step(1);
+    end
+    port_req_valid = '0;
+    port_rsp_valid = '0;
+    port_dat_valid = '0;
+    wait_drained();
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      bit stale;
+      stale = (rcm_state[region] == REGION_ACTIVE);
+      check(
+          stale_pulses[region] - stale_before[region] == (stale ? 3 * cycles : 0), $sformatf(
+          "region %0d stale drops counted %0d", region, stale_pulses[region] - stale_before[region]
+          ));
+      check(isolated_pulses[region] - isolated_before[region] == (stale ? 0 : 3 * cycles),
+            $sformatf(
+            "region %0d isolated drops counted %0d",
+            region,
+            isolated_pulses[region] - isolated_before[region]
+            ));
+    end
+    begin
+      int total;
+      total = 0;
+      foreach (records_seen[code]) begin
+        total += records_seen[code] - (records_before.exists(code) ? records_before[code] : 0);
+      end
+      check(total == (3 * NUM_PORTS - 1) * cycles, $sformatf(
+            "%0d records for %0d error events", total, (3 * NUM_PORTS - 1) * cycles));
+    end
+  endtask
+
+  // The transaction ID of each handed-over request is kept for its tracker
+  task automatic test_txn_table();
+    int checks_before;
+    $display("ingress: transaction ID of each tracker");
+    checks_before  = alloc_checks;
+    tracker_random = 1'b1;
+    for (int serial = 0; serial < 100; serial++) begin
+      cha_req_t request;
+      request = make_request(HOST_PORT, serial, 1'b1);
+      request.txn_id = TXN_ID_W'($urandom());
+      expect_request(HOST_PORT, request);
+      send_host(request);
+    end
+    wait_drained();
+    step(3);
+    tracker_random = 1'b0;
+    check(alloc_checks - checks_before >= 100, $sformatf(
+          "%0d of 100 allocations checked", alloc_checks - checks_before));
+  endtask
+
   // Main sequence
   initial begin
     port_req_valid = '0;
@@ -643,6 +800,9 @@ module cha_ingress_tb;
     tracker_stall = 1'b0;
     dbuf_random = 1'b0;
     tracker_takes = 0;
+    tracker_alloc = 1'b1;
+    alloc_checks = 0;
+    trk_ing_alloc = '0;
     host_takes = 0;
     cycles_busy = 0;
     for (int port = 0; port < NUM_PORTS; port++) taken_per_port[port] = 0;
@@ -666,6 +826,8 @@ module cha_ingress_tb;
     test_data();
     test_stale_messages();
     test_mixed();
+    test_txn_table();
+    test_error_flood();
 
     if (errors == 0) begin
       $display("TEST cha_ingress_tb PASSED (%0d checks)", checks);

@@ -19,8 +19,15 @@ module cha_mem_if_tb;
   typedef struct {
     cha_err_e    code;
     cha_line_t   line;
+    cha_port_t   port;
     logic [TXN_ID_W-1:0] txn_id;
   } err_expect_t;
+
+  // Requester of a write, as the error log names it
+  typedef struct packed {
+    cha_port_t           port;
+    logic [TXN_ID_W-1:0] txn_id;
+  } owner_t;
 
   // Clock and reset
   logic clk;
@@ -32,119 +39,124 @@ module cha_mem_if_tb;
   end
 
   // Memory interface ports
-  logic                          trk_mem_rd_valid_i;
-  cha_mem_rd_t                   trk_mem_rd_i;
-  logic                          mem_trk_rd_ready_o;
-  logic                          mem_trk_rd_done_valid_o;
-  cha_mem_rd_done_t              mem_trk_rd_done_o;
-  logic                          trk_mem_wr_valid_i;
-  cha_mem_wr_t                   trk_mem_wr_i;
-  logic                          mem_trk_wr_ready_o;
-  logic                          mem_trk_wr_done_valid_o;
-  cha_trk_t                      mem_trk_wr_done_slot_o;
-  logic                          mem_dbuf_wr_valid_o;
-  cha_dbuf_wr_t                  mem_dbuf_wr_o;
-  logic                          dbuf_mem_wr_ready_i;
-  logic                          mem_dbuf_rd_valid_o;
-  cha_trk_t                      mem_dbuf_rd_slot_o;
-  logic             [BEAT_W-1:0] mem_dbuf_rd_beat_o;
-  logic                          dbuf_mem_rd_ready_i;
-  logic                          dbuf_mem_rd_data_valid_i;
-  cha_dbuf_rd_t                  dbuf_mem_rd_data_i;
-  logic                          axi_ar_valid_o;
-  logic                          axi_ar_ready_i;
-  cha_axi_ax_t                   axi_ar_o;
-  logic                          axi_r_valid_i;
-  logic                          axi_r_ready_o;
-  cha_axi_r_t                    axi_r_i;
-  logic                          axi_aw_valid_o;
-  logic                          axi_aw_ready_i;
-  cha_axi_ax_t                   axi_aw_o;
-  logic                          axi_w_valid_o;
-  logic                          axi_w_ready_i;
-  cha_axi_w_t                    axi_w_o;
-  logic                          axi_b_valid_i;
-  logic                          axi_b_ready_o;
-  cha_axi_b_t                    axi_b_i;
-  logic                          mem_reg_error_o;
-  logic                          mem_err_valid_o;
-  cha_err_rec_t                  mem_err_o;
+  logic                                               trk_mem_rd_valid_i;
+  cha_mem_rd_t                                        trk_mem_rd_i;
+  logic                                               mem_trk_rd_ready_o;
+  logic                                               mem_trk_rd_done_valid_o;
+  cha_mem_rd_done_t                                   mem_trk_rd_done_o;
+  logic                                               trk_mem_wr_valid_i;
+  cha_mem_wr_t                                        trk_mem_wr_i;
+  logic                                               mem_trk_wr_ready_o;
+  logic                                               mem_trk_wr_done_valid_o;
+  cha_trk_t                                           mem_trk_wr_done_slot_o;
+  logic                                               mem_dbuf_wr_valid_o;
+  cha_dbuf_wr_t                                       mem_dbuf_wr_o;
+  logic                                               dbuf_mem_wr_ready_i;
+  logic                                               mem_dbuf_rd_valid_o;
+  cha_trk_t                                           mem_dbuf_rd_slot_o;
+  logic             [       BEAT_W-1:0]               mem_dbuf_rd_beat_o;
+  logic                                               dbuf_mem_rd_ready_i;
+  logic                                               dbuf_mem_rd_data_valid_i;
+  cha_dbuf_rd_t                                       dbuf_mem_rd_data_i;
+  logic                                               axi_ar_valid_o;
+  logic                                               axi_ar_ready_i;
+  cha_axi_ax_t                                        axi_ar_o;
+  logic                                               axi_r_valid_i;
+  logic                                               axi_r_ready_o;
+  cha_axi_r_t                                         axi_r_i;
+  logic                                               axi_aw_valid_o;
+  logic                                               axi_aw_ready_i;
+  cha_axi_ax_t                                        axi_aw_o;
+  logic                                               axi_w_valid_o;
+  logic                                               axi_w_ready_i;
+  cha_axi_w_t                                         axi_w_o;
+  logic                                               axi_b_valid_i;
+  logic                                               axi_b_ready_o;
+  cha_axi_b_t                                         axi_b_i;
+  cha_port_t        [ NUM_TRACKERS-1:0]               trk_mem_port_i;
+  logic             [ NUM_TRACKERS-1:0][TXN_ID_W-1:0] ing_mem_txn_id_i;
+  logic                                               mem_reg_error_o;
+  logic             [MEM_ERR_LANES-1:0]               mem_err_valid_o;
+  cha_err_rec_t     [MEM_ERR_LANES-1:0]               mem_err_o;
+  owner_t                                             write_owners             [cha_line_t][$];
 
   // Knobs
-  int unsigned                   ready_percent;
-  int unsigned                   r_valid_percent;
-  int unsigned                   latency_min;
-  int unsigned                   latency_max;
-  int unsigned                   rresp_error_permille;
-  int unsigned                   bresp_error_permille;
-  int unsigned                   dbuf_ready_percent;
+  int unsigned                                        ready_percent;
+  int unsigned                                        r_valid_percent;
+  int unsigned                                        latency_min;
+  int unsigned                                        latency_max;
+  int unsigned                                        rresp_error_permille;
+  int unsigned                                        bresp_error_permille;
+  int unsigned                                        dbuf_ready_percent;
 
   cha_mem_if u_dut (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .trk_mem_rd_valid_i      (trk_mem_rd_valid_i),
-    .trk_mem_rd_i            (trk_mem_rd_i),
-    .mem_trk_rd_ready_o      (mem_trk_rd_ready_o),
-    .mem_trk_rd_done_valid_o (mem_trk_rd_done_valid_o),
-    .mem_trk_rd_done_o       (mem_trk_rd_done_o),
-    .trk_mem_wr_valid_i      (trk_mem_wr_valid_i),
-    .trk_mem_wr_i            (trk_mem_wr_i),
-    .mem_trk_wr_ready_o      (mem_trk_wr_ready_o),
-    .mem_trk_wr_done_valid_o (mem_trk_wr_done_valid_o),
-    .mem_trk_wr_done_slot_o  (mem_trk_wr_done_slot_o),
-    .mem_dbuf_wr_valid_o     (mem_dbuf_wr_valid_o),
-    .mem_dbuf_wr_o           (mem_dbuf_wr_o),
-    .dbuf_mem_wr_ready_i     (dbuf_mem_wr_ready_i),
-    .mem_dbuf_rd_valid_o     (mem_dbuf_rd_valid_o),
-    .mem_dbuf_rd_slot_o      (mem_dbuf_rd_slot_o),
-    .mem_dbuf_rd_beat_o      (mem_dbuf_rd_beat_o),
-    .dbuf_mem_rd_ready_i     (dbuf_mem_rd_ready_i),
-    .dbuf_mem_rd_data_valid_i(dbuf_mem_rd_data_valid_i),
-    .dbuf_mem_rd_data_i      (dbuf_mem_rd_data_i),
-    .axi_ar_valid_o          (axi_ar_valid_o),
-    .axi_ar_ready_i          (axi_ar_ready_i),
-    .axi_ar_o                (axi_ar_o),
-    .axi_r_valid_i           (axi_r_valid_i),
-    .axi_r_ready_o           (axi_r_ready_o),
-    .axi_r_i                 (axi_r_i),
-    .axi_aw_valid_o          (axi_aw_valid_o),
-    .axi_aw_ready_i          (axi_aw_ready_i),
-    .axi_aw_o                (axi_aw_o),
-    .axi_w_valid_o           (axi_w_valid_o),
-    .axi_w_ready_i           (axi_w_ready_i),
-    .axi_w_o                 (axi_w_o),
-    .axi_b_valid_i           (axi_b_valid_i),
-    .axi_b_ready_o           (axi_b_ready_o),
-    .axi_b_i                 (axi_b_i),
-    .mem_reg_error_o         (mem_reg_error_o),
-    .mem_err_valid_o         (mem_err_valid_o),
-    .mem_err_o               (mem_err_o)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .trk_mem_rd_valid_i      (trk_mem_rd_valid_i),
+      .trk_mem_rd_i            (trk_mem_rd_i),
+      .mem_trk_rd_ready_o      (mem_trk_rd_ready_o),
+      .mem_trk_rd_done_valid_o (mem_trk_rd_done_valid_o),
+      .mem_trk_rd_done_o       (mem_trk_rd_done_o),
+      .trk_mem_wr_valid_i      (trk_mem_wr_valid_i),
+      .trk_mem_wr_i            (trk_mem_wr_i),
+      .mem_trk_wr_ready_o      (mem_trk_wr_ready_o),
+      .mem_trk_wr_done_valid_o (mem_trk_wr_done_valid_o),
+      .mem_trk_wr_done_slot_o  (mem_trk_wr_done_slot_o),
+      .mem_dbuf_wr_valid_o     (mem_dbuf_wr_valid_o),
+      .mem_dbuf_wr_o           (mem_dbuf_wr_o),
+      .dbuf_mem_wr_ready_i     (dbuf_mem_wr_ready_i),
+      .mem_dbuf_rd_valid_o     (mem_dbuf_rd_valid_o),
+      .mem_dbuf_rd_slot_o      (mem_dbuf_rd_slot_o),
+      .mem_dbuf_rd_beat_o      (mem_dbuf_rd_beat_o),
+      .dbuf_mem_rd_ready_i     (dbuf_mem_rd_ready_i),
+      .dbuf_mem_rd_data_valid_i(dbuf_mem_rd_data_valid_i),
+      .dbuf_mem_rd_data_i      (dbuf_mem_rd_data_i),
+      .axi_ar_valid_o          (axi_ar_valid_o),
+      .axi_ar_ready_i          (axi_ar_ready_i),
+      .axi_ar_o                (axi_ar_o),
+      .axi_r_valid_i           (axi_r_valid_i),
+      .axi_r_ready_o           (axi_r_ready_o),
+      .axi_r_i                 (axi_r_i),
+      .axi_aw_valid_o          (axi_aw_valid_o),
+      .axi_aw_ready_i          (axi_aw_ready_i),
+      .axi_aw_o                (axi_aw_o),
+      .axi_w_valid_o           (axi_w_valid_o),
+      .axi_w_ready_i           (axi_w_ready_i),
+      .axi_w_o                 (axi_w_o),
+      .axi_b_valid_i           (axi_b_valid_i),
+      .axi_b_ready_o           (axi_b_ready_o),
+      .axi_b_i                 (axi_b_i),
+      .trk_mem_port_i          (trk_mem_port_i),
+      .ing_mem_txn_id_i        (ing_mem_txn_id_i),
+      .mem_reg_error_o         (mem_reg_error_o),
+      .mem_err_valid_o         (mem_err_valid_o),
+      .mem_err_o               (mem_err_o)
   );
 
   cha_mem_if_tb_axi_mem u_memory (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .ready_percent_i       (ready_percent),
-    .r_valid_percent_i     (r_valid_percent),
-    .latency_min_i         (latency_min),
-    .latency_max_i         (latency_max),
-    .rresp_error_permille_i(rresp_error_permille),
-    .bresp_error_permille_i(bresp_error_permille),
-    .axi_ar_valid_i        (axi_ar_valid_o),
-    .axi_ar_ready_o        (axi_ar_ready_i),
-    .axi_ar_i              (axi_ar_o),
-    .axi_r_valid_o         (axi_r_valid_i),
-    .axi_r_ready_i         (axi_r_ready_o),
-    .axi_r_o               (axi_r_i),
-    .axi_aw_valid_i        (axi_aw_valid_o),
-    .axi_aw_ready_o        (axi_aw_ready_i),
-    .axi_aw_i              (axi_aw_o),
-    .axi_w_valid_i         (axi_w_valid_o),
-    .axi_w_ready_o         (axi_w_ready_i),
-    .axi_w_i               (axi_w_o),
-    .axi_b_valid_o         (axi_b_valid_i),
-    .axi_b_ready_i         (axi_b_ready_o),
-    .axi_b_o               (axi_b_i)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ready_percent_i       (ready_percent),
+      .r_valid_percent_i     (r_valid_percent),
+      .latency_min_i         (latency_min),
+      .latency_max_i         (latency_max),
+      .rresp_error_permille_i(rresp_error_permille),
+      .bresp_error_permille_i(bresp_error_permille),
+      .axi_ar_valid_i        (axi_ar_valid_o),
+      .axi_ar_ready_o        (axi_ar_ready_i),
+      .axi_ar_i              (axi_ar_o),
+      .axi_r_valid_o         (axi_r_valid_i),
+      .axi_r_ready_i         (axi_r_ready_o),
+      .axi_r_o               (axi_r_i),
+      .axi_aw_valid_i        (axi_aw_valid_o),
+      .axi_aw_ready_o        (axi_aw_ready_i),
+      .axi_aw_i              (axi_aw_o),
+      .axi_w_valid_i         (axi_w_valid_o),
+      .axi_w_ready_o         (axi_w_ready_i),
+      .axi_w_i               (axi_w_o),
+      .axi_b_valid_o         (axi_b_valid_i),
+      .axi_b_ready_i         (axi_b_ready_o),
+      .axi_b_o               (axi_b_i)
   );
 
   // Test state
@@ -186,6 +198,7 @@ module cha_mem_if_tb;
   int unsigned                 aw_taken;
   int unsigned                 reg_errors;
   int unsigned                 expected_reg_errors;
+  bit                          reg_error_event;
   int unsigned                 inflight;
   int unsigned                 inflight_max;
   int unsigned                 holds;
@@ -233,9 +246,9 @@ module cha_mem_if_tb;
         end
         if (write.byte_en == '0) slot_read_error[write.slot] = 1;
         slot_data[write.slot][write.beat] =
-          apply_bytes(slot_data[write.slot][write.beat], write.data, fill);
+            apply_bytes(slot_data[write.slot][write.beat], write.data, fill);
         slot_poison[write.slot][write.beat] =
-          apply_poison(slot_poison[write.slot][write.beat], write.poison, fill);
+            apply_poison(slot_poison[write.slot][write.beat], write.poison, fill);
         slot_valid[write.slot][write.beat] |= fill;
       end
       if (mem_dbuf_rd_valid_o && dbuf_mem_rd_ready_i) begin
@@ -262,7 +275,11 @@ module cha_mem_if_tb;
       trk_mem_rd_i <= '0;
       trk_mem_wr_i <= '0;
     end else begin
-      if (trk_mem_wr_valid_i && mem_trk_wr_ready_o) copies_taken++;
+      if (trk_mem_wr_valid_i && mem_trk_wr_ready_o) begin
+        copies_taken++;
+        write_owners[trk_mem_wr_i.line].push_back('{port: trk_mem_port_i[trk_mem_wr_i.slot],
+                                                  txn_id: ing_mem_txn_id_i[trk_mem_wr_i.slot]});
+      end
       if (!trk_mem_rd_valid_i || mem_trk_rd_ready_o) begin
         if (rd_requests.size() != 0) begin
           trk_mem_rd_valid_i <= 1'b1;
@@ -393,6 +410,7 @@ module cha_mem_if_tb;
       aw_monitor.delete();
     end else begin
       cycle++;
+      reg_error_event = 1'b0;
       if (cycle > MAX_CYCLES) begin
         $error("watchdog: no finish after %0d cycles", MAX_CYCLES);
         $display("TEST cha_mem_if_tb FAILED: watchdog");
@@ -430,11 +448,13 @@ module cha_mem_if_tb;
         trk = cha_trk_t'(axi_r_i.id);
         beat_error = (axi_r_i.resp != AXI_RESP_OKAY);
         if (beat_error && !r_error_acc[trk]) begin
-          err_expected[ERR_MEM_RRESP].push_back('{ERR_MEM_RRESP, slot_line[trk], TXN_ID_W'(trk)});
-          expected_reg_errors++;
+          err_expected[ERR_MEM_RRESP].push_back('{ERR_MEM_RRESP, slot_line[trk],
+                                                trk_mem_port_i[trk], ing_mem_txn_id_i[trk]});
+          reg_error_event = 1'b1;
         end
         if (axi_r_i.poison != '0)
-          err_expected[ERR_MEM_POISON].push_back('{ERR_MEM_POISON, slot_line[trk], TXN_ID_W'(trk)});
+          err_expected[ERR_MEM_POISON].push_back('{ERR_MEM_POISON, slot_line[trk],
+                                                 trk_mem_port_i[trk], ing_mem_txn_id_i[trk]});
         r_error_beats[trk][r_beat_index[trk]] = beat_error;
         r_beat_index[trk]++;
         if (axi_r_i.last) begin
@@ -457,8 +477,8 @@ module cha_mem_if_tb;
         cha_line_t line;
         line = aw_monitor.pop_front();
         if (axi_b_i.resp != AXI_RESP_OKAY) begin
-          err_expected[ERR_MEM_BRESP].push_back('{ERR_MEM_BRESP, line, '0});
-          expected_reg_errors++;
+          err_expected[ERR_MEM_BRESP].push_back('{ERR_MEM_BRESP, line, '0, '0});
+          reg_error_event = 1'b1;
         end
       end
 
@@ -467,30 +487,11 @@ module cha_mem_if_tb;
       if (mem_trk_wr_done_valid_o) finish_write(mem_trk_wr_done_slot_o);
 
       // Error records
+      // One memory-error pulse for a cycle with an R error, a B error or both
+      if (reg_error_event) expected_reg_errors++;
       if (mem_reg_error_o) reg_errors++;
-      if (mem_err_valid_o) begin
-        error_records++;
-        if (err_expected[mem_err_o.code].size() == 0) begin
-          fail($sformatf("unexpected error record code %0d addr %h", mem_err_o.code, mem_err_o.addr
-               ));
-        end else begin
-          err_expect_t expected;
-          expected = err_expected[mem_err_o.code].pop_front();
-          if ((mem_err_o.addr != line_addr(
-              expected.line
-            )) || (mem_err_o.txn_id != expected.txn_id)) begin
-            fail($sformatf(
-                 "error record code %0d addr %h id %0d, expected addr %h id %0d",
-                 mem_err_o.code,
-                 mem_err_o.addr,
-                 mem_err_o.txn_id,
-                 line_addr(
-                   expected.line
-                 ),
-                 expected.txn_id
-                 ));
-          end
-        end
+      for (int lane = 0; lane < MEM_ERR_LANES; lane++) begin
+        if (mem_err_valid_o[lane]) check_record(mem_err_o[lane]);
       end
 
       // White-box counts for coverage
@@ -499,6 +500,60 @@ module cha_mem_if_tb;
       if (u_dut.r_write_fire && u_dut.mark_q) marks++;
     end
   end
+
+  // Check an error record against the oldest expected one of its code
+  // A B error names one of the writes to its line, whichever was merged last before the AW.
+  function automatic void check_record(cha_err_rec_t record);
+    err_expect_t expected;
+    bit owner_ok;
+    error_records++;
+    if (err_expected[record.code].size() == 0) begin
+      fail($sformatf("unexpected error record code %0d addr %h", record.code, record.addr));
+      return;
+    end
+    expected = err_expected[record.code].pop_front();
+    if (record.addr != line_addr(expected.line)) begin
+      fail($sformatf(
+           "error record code %0d addr %h, expected %h",
+           record.code,
+           record.addr,
+           line_addr(
+               expected.line
+           )
+           ));
+    end
+    if (record.code == ERR_MEM_BRESP) begin
+      owner_ok = 1'b0;
+      if (write_owners.exists(expected.line)) begin
+        for (int index = 0; index < write_owners[expected.line].size(); index++) begin
+          if (write_owners[expected.line][index] == {record.port, record.txn_id}) owner_ok = 1'b1;
+        end
+      end
+      if (!owner_ok) begin
+        fail($sformatf(
+             "B error record for line %h names port %0d ID %0d, no write of the line",
+             expected.line,
+             record.port,
+             record.txn_id
+             ));
+      end
+    end else if ((record.port != expected.port) || (record.txn_id != expected.txn_id)) begin
+      fail($sformatf(
+           "error record code %0d port %0d ID %0d, expected port %0d ID %0d",
+           record.code,
+           record.port,
+           record.txn_id,
+           expected.port,
+           expected.txn_id
+           ));
+    end
+  endfunction
+
+  // Give a slot a random requester for its error records
+  function automatic void set_requester(int slot);
+    trk_mem_port_i[slot]   = cha_port_t'($urandom_range(NUM_PORTS - 1, 0));
+    ing_mem_txn_id_i[slot] = TXN_ID_W'($urandom_range(255, 1));
+  endfunction
 
   // Pick a free slot, or none
   function automatic int pick_slot();
@@ -514,7 +569,8 @@ module cha_mem_if_tb;
   function automatic void start_read(int slot, cha_line_t line);
     slot_state[slot] = SLOT_READ;
     slot_line[slot]  = line;
-    line_busy[line]  = 1;
+    set_requester(slot);
+    line_busy[line] = 1;
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
       slot_data[slot][beat]   = {8{$urandom()}};
       slot_valid[slot][beat]  = '0;
@@ -533,13 +589,14 @@ module cha_mem_if_tb;
   // Start a copy of random bytes from a slot
   function automatic void start_write(int slot, cha_line_t line, bit full);
     slot_state[slot] = SLOT_WRITE;
-    slot_line[slot] = line;
+    slot_line[slot]  = line;
+    set_requester(slot);
     line_busy[line] = 1;
     slot_force_poison[slot] = ($urandom_range(19, 0) == 0);
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
       slot_data[slot][beat] = {8{$urandom()}};
       case (full ? 0 : $urandom_range(
-        3, 0
+          3, 0
       ))
         0: slot_valid[slot][beat] = '1;
         1: slot_valid[slot][beat] = {$urandom()};
@@ -579,7 +636,7 @@ module cha_mem_if_tb;
       if (slot < 0) continue;
       hot = ($urandom_range(99, 0) < hot_percent);
       line = hot ? hot_lines[$urandom_range(HOT_LINES-1, 0)] :
-        cold_lines[$urandom_range(COLD_LINES-1, 0)];
+          cold_lines[$urandom_range(COLD_LINES-1, 0)];
       if (line_busy.exists(line)) continue;
       is_write = hot && ($urandom_range(99, 0) < write_percent);
       if (is_write) start_write(slot, line, 1'b0);
@@ -588,8 +645,8 @@ module cha_mem_if_tb;
     end
     wait_idle();
     $display(
-      "phase %s done at cycle %0d: %0d reads, %0d writes, %0d holds, %0d merges, %0d most in flight",
-      name, cycle, reads_done, writes_done, holds, merges, inflight_max);
+        "phase %s done at cycle %0d: %0d reads, %0d writes, %0d holds, %0d merges, %0d most in flight",
+        name, cycle, reads_done, writes_done, holds, merges, inflight_max);
   endtask
 
   task automatic wait_idle();
@@ -623,6 +680,8 @@ module cha_mem_if_tb;
     late_errors = 0;
     r_stalls = 0;
     error_records = 0;
+    trk_mem_port_i = '0;
+    ing_mem_txn_id_i = '0;
     for (int index = 0; index < NUM_TRACKERS; index++) begin
       slot_state[index] = SLOT_FREE;
       slot_line[index] = '0;
@@ -668,10 +727,11 @@ module cha_mem_if_tb;
     wait_idle();
     for (int index = 0; index < BURST_READS; index++) begin
       if (ar_latency[index] != 1) begin
-        fail(
-          $sformatf(
-          "back-to-back read %0d reached AR after %0d cycles, expected 1", index, ar_latency[index]
-          ));
+        fail($sformatf(
+             "back-to-back read %0d reached AR after %0d cycles, expected 1",
+             index,
+             ar_latency[index]
+             ));
       end
     end
 
@@ -759,9 +819,9 @@ module cha_mem_if_tb;
     if (u_memory.protocol_errors != 0)
       fail($sformatf("%0d AXI rule violations", u_memory.protocol_errors));
     $display(
-      "summary: %0d reads, %0d copies, %0d AW, %0d merges, %0d holds, %0d records, %0d marks, %0d late, %0d stalls",
-      reads_done, copies_taken, aw_taken, merges, holds, error_records, marks, late_errors,
-      r_stalls);
+        "summary: %0d reads, %0d copies, %0d AW, %0d merges, %0d holds, %0d records, %0d marks, %0d late, %0d stalls",
+        reads_done, copies_taken, aw_taken, merges, holds, error_records, marks, late_errors,
+        r_stalls);
     if (failures == 0) begin
       $display("TEST cha_mem_if_tb PASSED");
     end else begin

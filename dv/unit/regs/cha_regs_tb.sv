@@ -17,31 +17,31 @@ module cha_regs_tb;
   end
 
   // Register block ports
-  logic                                      apb_psel;
-  logic                                      apb_penable;
-  logic                                      apb_pwrite;
-  logic              [  APB_ADDR_W-1:0]      apb_paddr;
-  logic              [  APB_DATA_W-1:0]      apb_pwdata;
-  logic              [APB_DATA_W/8-1:0]      apb_pstrb;
-  logic              [             2:0]      apb_pprot;
-  logic              [  APB_DATA_W-1:0]      apb_prdata;
-  logic                                      apb_pready;
-  logic                                      apb_pslverr;
-  logic                                      irq;
-  cha_region_state_e [ NUM_REGIONS-1:0]      rcm_reg_state;
-  cha_epoch_t        [ NUM_REGIONS-1:0]      rcm_reg_epoch;
-  logic              [ NUM_REGIONS-1:0]      rcm_reg_quiesce_done;
-  logic              [ NUM_REGIONS-1:0]      rcm_reg_failed;
-  logic              [ NUM_REGIONS-1:0]      reg_rcm_quiesce;
-  logic              [ NUM_REGIONS-1:0]      reg_rcm_enable;
-  cha_window_t       [ NUM_REGIONS-1:0][1:0] reg_rcm_window;
-  logic              [   TIMEOUT_W-1:0]      reg_timeout;
-  logic              [WALK_LIMIT_W-1:0]      reg_walk_limit;
-  logic              [ NUM_REGIONS-1:0]      ing_reg_stale_drop;
-  logic              [ NUM_REGIONS-1:0]      ing_reg_isolated_drop;
-  logic                                      mem_reg_error;
-  logic              [ NUM_ERR_SRC-1:0]      err_valid;
-  cha_err_rec_t      [ NUM_ERR_SRC-1:0]      err_rec;
+  logic                                                   apb_psel;
+  logic                                                   apb_penable;
+  logic                                                   apb_pwrite;
+  logic              [  APB_ADDR_W-1:0]                   apb_paddr;
+  logic              [  APB_DATA_W-1:0]                   apb_pwdata;
+  logic              [APB_DATA_W/8-1:0]                   apb_pstrb;
+  logic              [             2:0]                   apb_pprot;
+  logic              [  APB_DATA_W-1:0]                   apb_prdata;
+  logic                                                   apb_pready;
+  logic                                                   apb_pslverr;
+  logic                                                   irq;
+  cha_region_state_e [ NUM_REGIONS-1:0]                   rcm_reg_state;
+  cha_epoch_t        [ NUM_REGIONS-1:0]                   rcm_reg_epoch;
+  logic              [ NUM_REGIONS-1:0]                   rcm_reg_quiesce_done;
+  logic              [ NUM_REGIONS-1:0]                   rcm_reg_failed;
+  logic              [ NUM_REGIONS-1:0]                   reg_rcm_quiesce;
+  logic              [ NUM_REGIONS-1:0]                   reg_rcm_enable;
+  cha_window_t       [ NUM_REGIONS-1:0][             1:0] reg_rcm_window;
+  logic              [   TIMEOUT_W-1:0]                   reg_timeout;
+  logic              [WALK_LIMIT_W-1:0]                   reg_walk_limit;
+  logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
+  logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
+  logic                                                   mem_reg_error;
+  logic              [   ERR_LANES-1:0]                   err_valid;
+  cha_err_rec_t      [   ERR_LANES-1:0]                   err_rec;
 
   cha_regs dut (
       .clk                    (clk),
@@ -148,21 +148,47 @@ module cha_regs_tb;
     check(data === expected, $sformatf("%s reads 0x%08x, expected 0x%08x", name, data, expected));
   endtask
 
-  // Drive error records for one cycle
-  task automatic post_records(input logic [NUM_ERR_SRC-1:0] valid, input cha_err_e code,
+  // Drive error records for one cycle, with fields that tell the lane and tag apart
+  function automatic cha_err_rec_t lane_record(cha_err_e code, int lane, int tag);
+    cha_err_rec_t record;
+    record.code   = code;
+    record.port   = cha_port_t'(lane % NUM_PORTS);
+    record.addr   = 48'h0000_1234_5600 + 48'(tag * 64 + lane);
+    record.txn_id = 8'(tag * 8 + lane);
+    return record;
+  endfunction
+
+  task automatic post_records(input logic [ERR_LANES-1:0] valid, input cha_err_e code,
                               input int tag);
     @(posedge clk);
     #1;
     err_valid = valid;
-    for (int source = 0; source < NUM_ERR_SRC; source++) begin
-      err_rec[source].code   = code;
-      err_rec[source].port   = cha_port_t'(source % NUM_PORTS);
-      err_rec[source].addr   = 48'h0000_1234_5600 + 48'(tag * 64 + source);
-      err_rec[source].txn_id = 8'(tag * 8 + source);
-    end
+    for (int lane = 0; lane < ERR_LANES; lane++) err_rec[lane] = lane_record(code, lane, tag);
     @(posedge clk);
     #1;
     err_valid = '0;
+  endtask
+
+  // Read the head record and pop it
+  task automatic expect_head(input cha_err_rec_t record, input string name);
+    expect_reg(
+        12'h034,
+        32'h8000_0000 | (32'(record.txn_id) << 16) | (32'(record.port) << 4) | 32'(record.code), {
+        name, " ERRLOG_INFO"});
+    expect_reg(12'h038, record.addr[31:0], {name, " ERRLOG_ADDR_LO"});
+    expect_reg(12'h03c, 32'(record.addr[47:32]), {name, " ERRLOG_ADDR_HI"});
+    write_reg(12'h040, 32'h0);
+  endtask
+
+  task automatic drop_pulse(input bit stale, input int region, input int count);
+    @(posedge clk);
+    #1;
+    if (stale) ing_reg_stale_drop[region] = DROP_COUNT_W'(count);
+    else ing_reg_isolated_drop[region] = DROP_COUNT_W'(count);
+    @(posedge clk);
+    #1;
+    ing_reg_stale_drop = '0;
+    ing_reg_isolated_drop = '0;
   endtask
 
   task automatic pulse(ref logic [NUM_REGIONS-1:0] signal, input int region);
@@ -293,6 +319,13 @@ module cha_regs_tb;
               "quiesce pulses once, for its own region");
       end
       expect_reg(region_addr(region, 12'h04), 32'h0, "CMD reads zero");
+      quiesce_before = quiesce_pulses;
+      enable_before  = enable_pulses;
+      write_reg(region_addr(region, 12'h04), 32'h3, 1'b1);
+      write_reg(region_addr(region, 12'h04), 32'h3, 1'b0, 4'b1110);
+      repeat (2) @(posedge clk);
+      check(quiesce_pulses == quiesce_before && enable_pulses == enable_before,
+            "a refused command or one without PSTRB[0] pulses nothing");
     end
   endtask
 
@@ -397,7 +430,7 @@ module cha_regs_tb;
     logic [31:0] data;
     int expected_count;
     $display("regs: error log");
-    post_records(5'b10101 & NUM_ERR_SRC'('1), ERR_WINDOW, 1);
+    post_records(ERR_LANES'(5'b10101), ERR_WINDOW, 1);
     repeat (2) @(posedge clk);
     expect_reg(12'h030, 32'h3, "ERRLOG_STATUS after three records");
     expect_reg(12'h020, 32'h0001_0000, "error logged status");
@@ -421,7 +454,7 @@ module cha_regs_tb;
     expected_count = 0;
     for (int cycle = 0; cycle < 4; cycle++) begin
       post_records('1, ERR_OPCODE, cycle + 2);
-      expected_count += NUM_ERR_SRC;
+      expected_count += ERR_LANES;
     end
     repeat (2) @(posedge clk);
     expect_reg(12'h030, (32'(expected_count - LOG_DEPTH) << 16) | 32'(LOG_DEPTH),
@@ -437,28 +470,96 @@ module cha_regs_tb;
     write_reg(12'h020, 32'hffff_ffff);
   endtask
 
-  // Drop counters
+  // Every lane at once keeps the first records in lane order and counts the rest
+  task automatic test_log_lanes();
+    logic [31:0] status;
+    int overflow_before;
+    int lost;
+    $display("regs: error log lanes");
+    read_reg(12'h030, status);
+    overflow_before = int'(status[31:16]);
+    post_records('1, ERR_STALE_EPOCH, 20);
+    repeat (2) @(posedge clk);
+    lost = (ERR_LANES > LOG_DEPTH) ? ERR_LANES - LOG_DEPTH : 0;
+    expect_reg(12'h030, (32'(overflow_before + lost) << 16) | 32'(ERR_LANES - lost),
+               "ERRLOG_STATUS after every lane at once");
+    for (int lane = 0; lane < ERR_LANES - lost; lane++) begin
+      expect_head(lane_record(ERR_STALE_EPOCH, lane, 20), $sformatf("lane %0d", lane));
+    end
+    expect_reg(12'h030, 32'(overflow_before + lost) << 16, "log empty after the lanes");
+
+    // Two places left: lanes 3 and 7 are kept, 9 and the timeouts are lost
+    for (int index = 0; index < LOG_DEPTH - 2; index++) post_records(ERR_LANES'(1), ERR_OPCODE, 21);
+    post_records(
+        (ERR_LANES'(1) << 3) | (ERR_LANES'(1) << 7) | (ERR_LANES'(1) << 9)
+                 | (ERR_LANES'(1) << ERR_LANE_TIMEOUT),
+        ERR_WINDOW, 22);
+    repeat (2) @(posedge clk);
+    expect_reg(12'h030, (32'(overflow_before + lost + 2) << 16) | 32'(LOG_DEPTH),
+               "two kept and two lost");
+    for (int index = 0; index < LOG_DEPTH - 2; index++) begin
+      expect_head(lane_record(ERR_OPCODE, 0, 21), "filler");
+    end
+    expect_head(lane_record(ERR_WINDOW, 3, 22), "lane 3");
+    expect_head(lane_record(ERR_WINDOW, 7, 22), "lane 7");
+    expect_reg(12'h030, 32'(overflow_before + lost + 2) << 16, "log empty again");
+
+    // A pop in the cycle records arrive at a full log makes room for one
+    for (int index = 0; index < LOG_DEPTH; index++) post_records(ERR_LANES'(1), ERR_OPCODE, 23);
+    fork
+      write_reg(12'h040, 32'h0);
+      begin
+        // The record is stored at the same clock edge as the pop takes effect
+        post_records(ERR_LANES'(2), ERR_INSTANCE, 24);
+      end
+    join
+    repeat (2) @(posedge clk);
+    read_reg(12'h030, status);
+    check(status[7:0] == 8'(LOG_DEPTH), "log full again after a pop and a record");
+    for (int index = 0; index < LOG_DEPTH - 1; index++) begin
+      expect_head(lane_record(ERR_OPCODE, 0, 23), "full log");
+    end
+    read_reg(12'h030, status);
+    check(status[31:16] == 16'(overflow_before + lost + 2), $sformatf(
+          "no record lost across a pop (overflow %0d)", status[31:16]));
+    expect_head(lane_record(ERR_INSTANCE, 1, 24), "record taken beside a pop");
+    write_reg(12'h020, 32'hffff_ffff);
+  endtask
+
+  // Drop counters add every drop of a cycle
   task automatic test_counters();
     $display("regs: drop counters");
     for (int region = 0; region < NUM_REGIONS; region++) begin
-      repeat (region + 1) pulse(ing_reg_stale_drop, region);
-      repeat (2 * region + 3) pulse(ing_reg_isolated_drop, region);
+      repeat (region + 1) drop_pulse(1'b1, region, 1);
+      repeat (2 * region + 3) drop_pulse(1'b0, region, 1);
+      drop_pulse(1'b1, region, 3);
+      drop_pulse(1'b0, region, 2);
     end
     @(posedge clk);
     #1;
-    ing_reg_stale_drop = '1;
+    for (int region = 0; region < NUM_REGIONS; region++) ing_reg_stale_drop[region] = 2'd1;
     @(posedge clk);
     #1;
     ing_reg_stale_drop = '0;
     for (int region = 0; region < NUM_REGIONS; region++) begin
-      expect_reg(region_addr(region, 12'h30), 32'(region + 2), "DROP_STALE");
-      expect_reg(region_addr(region, 12'h34), 32'(2 * region + 3), "DROP_ISOLATED");
+      expect_reg(region_addr(region, 12'h30), 32'(region + 5), "DROP_STALE");
+      expect_reg(region_addr(region, 12'h34), 32'(2 * region + 5), "DROP_ISOLATED");
     end
+
+    // A flood of three drops a cycle for 1,000 cycles
+    @(posedge clk);
+    #1;
+    ing_reg_stale_drop[0] = 2'd3;
+    repeat (1000) @(posedge clk);
+    #1;
+    ing_reg_stale_drop = '0;
+    expect_reg(region_addr(0, 12'h30), 32'(5 + 3000), "DROP_STALE after a flood");
+
     post_records('1, ERR_UNEXP_DATA, 9);
-    post_records(NUM_ERR_SRC'(3), ERR_UNEXP_RSP, 10);
+    post_records(ERR_LANES'(3), ERR_UNEXP_RSP, 10);
     post_records('1, ERR_TIMEOUT, 11);
     repeat (2) @(posedge clk);
-    expect_reg(12'h044, 32'(NUM_ERR_SRC + 2), "DROP_UNEXPECTED");
+    expect_reg(12'h044, 32'(ERR_LANES + 2), "DROP_UNEXPECTED");
   endtask
 
   // Main sequence
@@ -496,6 +597,7 @@ module cha_regs_tb;
     test_state();
     test_interrupts();
     test_error_log();
+    test_log_lanes();
     test_counters();
 
     if (errors == 0) begin
