@@ -40,6 +40,8 @@ VL_OPT ?= -O0
 
 # The simulator runs the unit and top-level lists; Verilator runs the top-level list again
 test: filelists
+	@echo "test: register map of the specification, sw/cha_regs.h and the RTL"
+	@python3 $(REPO)/dv/unit/regs/check_register_map.py $(REPO)
 	@echo "test: simulator $(SIMULATOR)"
 	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/units.list $(REPO)/dv/tests/tests.list
 	@echo "test: simulator $(SIMULATOR), formal size"
