@@ -2,6 +2,7 @@ dv/sva/cha_data_buffer_checker.sv
 dv/sva/cha_ingress_checker.sv
 dv/sva/cha_mem_if_checker.sv
 dv/sva/cha_region_ctrl_checker.sv
+dv/sva/cha_regs_checker.sv
 dv/sva/cha_response_checker.sv
 dv/sva/cha_sf_walk_checker.sv
 dv/sva/cha_snoop_engine_checker.sv

@@ -3,3 +3,4 @@ rtl/common/cha_onehot_mux.sv
 rtl/region_ctrl/cha_error_log.sv
 rtl/region_ctrl/cha_regs.sv
 dv/unit/regs/cha_regs_tb.sv
+dv/sva/cha_regs_checker.sv
