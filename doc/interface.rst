@@ -1545,7 +1545,7 @@ region, or the victim line's owner, or the host for a line that only the host
 holds).
 
 A read with an RRESP error is logged once, as ``ERR_MEM_RRESP`` on its first
-failing beat. An R beat with a poison bit set and an OKAY response is logged as
+failing beat. Every other R beat with a poison bit set is logged as
 ``ERR_MEM_POISON``, once per beat. Every B with an error response is logged.
 When several regions fail in the same cycle, each one writes its own
 ``ERR_TIMEOUT`` record and sets its own failed bit.
