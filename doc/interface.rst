@@ -382,7 +382,7 @@ APB4 registers and interrupt
    * - ``apb_pslverr_o``
      - out
      - 1
-     - PSLVERR, for an unmapped address or a write to a read-only register
+     - PSLVERR, for an unmapped address, a write to a read-only register or a refused ``CMD`` write
    * - ``irq_o``
      - out
      - 1
