@@ -32,9 +32,10 @@ module cha_error_log
   logic         [       PTR_W-1:0]                   read_ptr_q;
   logic         [     COUNT_W-1:0]                   count_q;
   logic         [  OVERFLOW_W-1:0]                   overflow_count_q;
-  logic         [       LANES-1:0][LANE_COUNT_W-1:0] offset;
+  logic         [       LANES-1:0][LANE_COUNT_W-1:0] offset_d;
+  logic         [       LANES-1:0][LANE_COUNT_W-1:0] offset_q;
+  logic         [LANE_COUNT_W-1:0]                   offered_q;
   logic         [       LANES-1:0]                   accept;
-  logic         [LANE_COUNT_W-1:0]                   offered;
   logic         [LANE_COUNT_W-1:0]                   pushed;
   logic         [LANE_COUNT_W-1:0]                   lost;
   logic         [       COUNT_W:0]                   space;
@@ -46,12 +47,25 @@ module cha_error_log
     $error("cha_error_log DEPTH must be a power of two");
   end
 
+  // Give each record its place after the tail, in lane order
+  // Each lane counts the valid lanes ahead of it before the input register, which keeps the counts
+  // off the path from the register to the storage write.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      offset_d[lane] = LANE_COUNT_W'($countones(err_valid_i & LANES'((64'(1) << lane) - 1)));
+    end
+  end
+
   // Register the records of every lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= '0;
+      offset_q   <= '0;
+      offered_q  <= '0;
     end else begin
       in_valid_q <= err_valid_i;
+      offset_q   <= offset_d;
+      offered_q  <= LANE_COUNT_W'($countones(err_valid_i));
     end
   end
 
@@ -61,20 +75,20 @@ module cha_error_log
     end
   end
 
-  // Give each record its place after the tail, in lane order
-  // Each lane counts the valid lanes ahead of it on its own instead of adding to the count of the
-  // lane before, so the counts are parallel trees and not one chain.
+  // Store the records that fit and count the rest
   assign pop_fire = pop_i && (count_q != '0);
   assign space = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(pop_fire);
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      offset[lane] = LANE_COUNT_W'($countones(in_valid_q & LANES'((64'(1) << lane) - 1)));
-      accept[lane] = in_valid_q[lane] && ((COUNT_W + 1)'(offset[lane]) < space);
+      accept[lane] = in_valid_q[lane] && ((COUNT_W + 1)'(offset_q[lane]) < space);
     end
-    offered = LANE_COUNT_W'($countones(in_valid_q));
-    pushed  = LANE_COUNT_W'($countones(accept));
-    lost    = offered - pushed;
+    if ((COUNT_W + 1)'(offered_q) < space) begin
+      pushed = offered_q;
+    end else begin
+      pushed = LANE_COUNT_W'(space);
+    end
+    lost = offered_q - pushed;
   end
 
   // Write every accepted record into its entry
@@ -87,7 +101,7 @@ module cha_error_log
 
     always_comb begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        select[lane] = accept[lane] && ((COUNT_W + 1)'(offset[lane]) == (COUNT_W + 1)'(distance));
+        select[lane] = accept[lane] && ((COUNT_W + 1)'(offset_q[lane]) == (COUNT_W + 1)'(distance));
       end
     end
 

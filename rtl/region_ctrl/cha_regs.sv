@@ -122,6 +122,7 @@ module cha_regs
   logic                                           command_refused;
 
   logic                                           log_pop;
+  logic                                           pop_armed_q;
   logic                                           log_head_valid;
   cha_err_rec_t                                   log_head;
   logic         [ LOG_COUNT_W-1:0]                log_count;
@@ -452,7 +453,17 @@ module cha_regs
   end
 
   // Error log
-  assign log_pop = write_ok && !region_hit && (apb_paddr_i == ADDR_ERRLOG_POP);
+  // Decode a pop in the setup phase, which keeps the address compare off the log's update path
+  // PADDR and PWRITE hold through the access phase, so the pop acts in the access cycle as before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_armed_q <= 1'b0;
+    end else if (apb_setup) begin
+      pop_armed_q <= apb_pwrite_i && !region_hit && (apb_paddr_i == ADDR_ERRLOG_POP);
+    end
+  end
+
+  assign log_pop = pop_armed_q && apb_psel_i && apb_penable_i;
 
   cha_error_log #(
       .DEPTH     (LOG_DEPTH),
