@@ -663,6 +663,7 @@ module cha_tb;
   `include "cha_tb_tests_errors.svh"
   `include "cha_tb_tests_quiesce.svh"
   `include "cha_tb_tests_failure.svh"
+  `include "cha_tb_tests_victims.svh"
   `include "cha_tb_cases.svh"
 
   // ---------------------------------------------------------------------------
@@ -692,12 +693,22 @@ module cha_tb;
       "reload_stale_response": test_reload_stale_response();
       "fail_before_data": test_fail_before_data();
       "poison_partial_write": test_poison_partial_write();
-      "drain": test_drain();
-      "drain_loaded": test_drain_loaded();
+      "drain": test_drain(1);
+      "drain_clean": test_drain(0);
+      "drain_loaded": test_drain_loaded(0);
+      "drain_loaded_stress": test_drain_loaded(1);
+      "drain_loaded_clean": test_drain_loaded(0, 0);
+      "quiesce_read_own_behind_walk": test_quiesce_read_own_behind_walk();
       "region_failure": test_region_failure();
       "quiesce_reenable": test_quiesce_reenable();
       "filter_overflow": test_filter_overflow();
       "mem_errors_random": test_mem_errors_random();
+      "rand_overflow": test_rand_overflow();
+      "wb_merge": test_wb_merge();
+      "victim_back_to_back": test_victim_back_to_back();
+      "victim_fifo_wait": test_victim_fifo_wait();
+      "walk_spawn_race": test_walk_spawn_race();
+      "mixed_random_stalls": test_mixed_random_stalls();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));
