@@ -37,6 +37,14 @@ Use cases
      - Random requests from the host and the regions on fixed seeds, random backpressure on every channel, 60-cycle memory; the second test runs all four regions. Every read matches the shadow memory and every request is answered once.
      - listed
    * -
+     - ``mixed_random_stalls``
+     - The same traffic on 256 shared lines against a memory with a fixed 60-cycle read latency, and every ready and memory response channel also stopping now and then for up to 60 cycles, so that the home's queues toward one port fill while the other ports keep running.
+     - listed
+   * -
+     - ``case_evict_completion_behind_reuse``
+     - A region's evict completion is held at its port while the tracker that sent it, already free, answers a host clean-unique whose acknowledge is held. The queued completion leaves carrying a tracker number that the host owes an acknowledge for.
+     - listed
+   * -
      - ``ingress_rate``
      - One request per cycle taken while a general tracker is free, for a 48-request host burst and for a burst from all five sources.
      - listed
@@ -57,8 +65,24 @@ Use cases
      - A region owning 2,048 dirty lines, four in every set, is quiesced and isolated within 6,000 cycles, owns no line afterwards, and every line reads back its data.
      - listed
    * -
+     - ``drain_clean``
+     - The same drain with all 2,048 lines clean, so the recalls carry no data and nothing is written to memory.
+     - listed
+   * -
      - ``drain_loaded``
-     - The drain above while the three other regions run the throughput workload below. Both figures are reported.
+     - The drain above while the three other regions run the mixed workload below. The drain must stay within 6,000 cycles and each other region must keep at least 60% of its unloaded throughput, in the same run.
+     - listed
+   * -
+     - ``drain_loaded_clean``
+     - The loaded drain with all 2,048 lines of region 0 clean, so the drain writes nothing to memory. Both targets must hold in the same run.
+     - listed
+   * -
+     - ``drain_loaded_stress``
+     - The same with the stress workload below. The throughput figure must hold, and the drain is reported against the memory write bandwidth bound that the test computes from its own unloaded write rate.
+     - listed
+   * -
+     - ``quiesce_read_own_behind_walk``
+     - During the drain of 2,048 dirty lines the quiescing region spends each of its held credits, one at a time, on a read-own to a set the walk has already read, and dirties the line. It owns nothing at isolation, the host reads back every such line, and the drain stays within 6,000 cycles.
      - listed
    * -
      - ``quiesce_reenable``
@@ -82,30 +106,62 @@ Use cases
      - listed
    * -
      - ``rand_overflow``
-     - A working set of three times the filter size from the host and the regions. No region owns an untracked line, and the worst slot hold time and the worst wait caused by victims stay within the victim bound. The allocation rate is reported.
-     - planned
+     - A working set of three times the filter size, the same number of lines in every set, with random requests of every opcode from the host and all regions on fixed seeds. Every ready and both memory response channels are held back at random for at most 4 cycles at a time, answers come within 10 cycles and memory reads take 60 cycles, as the victim bound requires. In every cycle the lines the requester models hold must fit the filter's ways and victim slots. The wait caused by victims is bounded from the ports (see below) and must stay within the victim bound, and the allocation rate is reported.
+     - listed
+
+Victim wait at the ports
+------------------------
+
+The specification measures the victim bound on signals inside the home, which the
+testbench does not see. ``rand_overflow`` and ``victim_fifo_wait`` bound the wait
+from the ports instead. A request can wait on a victim only after it is taken and
+after the transaction before it on its line has ended. Answers on one line leave
+in line order, so the latest port event of an earlier transaction on the line (its
+answer, its acknowledge or a beat of its write data) comes no later than that end.
+The cycles from the later of the two to the first cycle the request's answer is
+presented are therefore at least its wait caused by victims. They also hold its own
+snoops, memory read and answer queueing, so the figure is an upper bound, and a
+test that keeps it within the victim bound shows the bound met. The slot hold time
+is not measured.
 
 Throughput workload during a drain
 ----------------------------------
 
-The figure "other regions keep at least 60% of their unloaded throughput during a
-drain" is measured by ``drain_loaded`` with this workload:
+The drain target and the figure "other regions keep at least 60% of their
+unloaded throughput during a drain" must hold together, because the
+reconfiguration use case drains one region while the others keep running.
+``drain_loaded`` measures both in one run with this workload:
 
 * Region 0 owns 2,048 dirty lines, spread evenly over the 512 sets, and is
   quiesced.
 * Regions 1, 2 and 3 each work on 128 lines of their own window, disjoint from
   every other region's lines, so they never meet region 0 or each other.
-* Each of them issues read-own of a line it holds Invalid and writeback of a line
-  it holds dirty, alternating, and sends a request whenever it holds a credit.
-* Every requester answers within 16 cycles and holds no ready low, and the host
-  is idle.
+* Each of them runs the region request mix of the mixed random traffic
+  (``mixed_random``), with the region model's default mix: a read-own of a line
+  it holds Invalid, and for a line it owns a store, an evict when clean, a
+  writeback when dirty (half of them with partial byte enables) or, in 15% of
+  requests, a write-partial. It sends a request whenever it holds a credit.
+* Every requester answers at once and holds no ready low, and the host is idle.
 * Throughput is the number of completed requests (data or completion received)
   per 1,000 cycles, counted per region.
 
+The mix is that of the random traffic of use case 1, so the figure describes
+ordinary running accelerators rather than a load chosen for the drain. It was
+fixed before the test was first run with it.
+
 The unloaded figure comes from the same workload with no quiesce, over 6,000
-cycles. The loaded figure is counted from the quiesce write to the quiesce-done
-status bit. The test reports the ratio for each region and fails if any is below
-0.60.
+cycles after 500 cycles of warm-up. The loaded figure is counted from the
+quiesce write to the quiesce-done status bit. The test fails if the drain takes
+more than 6,000 cycles or if any region's ratio is below 0.60.
+
+``drain_loaded_stress`` runs the same sequence with a write-heavy stress
+workload instead: each other region alternates a read-own of a line it holds
+Invalid and a writeback of a line it holds dirty, so about half of its requests
+write a full line. Its throughput ratio must stay at or above 0.60. Its drain is
+reported together with the bound that memory write bandwidth sets: the drain's
+4,096 W beats and 60% of the others' unloaded W beats share one W beat a cycle,
+so the drain cannot end before ``4096 / (1 - 0.6 w)`` cycles, where ``w`` is the
+others' unloaded W beats per cycle, measured by the same test.
 
 Features
 --------
@@ -142,18 +198,26 @@ Features
      - ``case_five_ports_one_line``
      - five ports on one line within 4 cycles; wait list of 8 or more on one line
      - listed
+   * -
+     - ``walk_spawn_race``
+     - host reads and write-partials inserted on the lines of a quiescing region while the walk spawns its own transactions on them, starting 0 to 243 cycles after the quiesce
+     - listed
    * - Victim buffer and allocation FIFO
      - ``filter_overflow``, ``r_busy_full_filter``, ``case_model_park_on_freed_slot``, ``case_model_alloc_fifo_order``, ``case_model_alloc_wake_same_cycle``
      - victim buffer full; request parked on a slot; parked slot freed in the cycle of the park decision; FIFO head served first; allocation queued in the cycle of a free
      - listed
    * -
-     - ``rand_overflow``, ``case_victim_writeback``
-     - allocation FIFO with 24 or more entries; victim whose owner is writing it back
-     - listed (``rand_overflow`` planned)
+     - ``victim_fifo_wait``, ``case_victim_writeback``, ``case_victim_writeback_small``
+     - allocation FIFO with 24 or more entries, shown by every general tracker waiting for a slot while the victim answers are held; victim whose owner is writing it back, in both orders, at the product and the formal size
+     - listed
    * - Back-to-back lookups of one set
      - ``case_model_victim_forward``, ``case_model_same_line_back_to_back``
      - same-set lookups in consecutive cycles, with a victim from the first; same-line requests in consecutive cycles
      - listed (``case_model_same_line_back_to_back`` is a known issue)
+   * -
+     - ``victim_back_to_back``
+     - a read-own of each way of a full set in turn, 0 to 2 cycles behind the allocation that makes a victim, so that at least one round reads the victim itself
+     - listed
    * - Memory port
      - ``tracker_reuse``, ``raw_order``, ``mixed_random``
      - 48 reads in flight; snoop data long before slow memory data; read held for a B; write merged into a buffered line; writeback buffer full; R beats of different IDs interleaved
@@ -161,6 +225,10 @@ Features
    * - Poison
      - ``errors``, ``poison_partial_write``
      - RPOISON on two words of a line; write-partial over poisoned snoop data; partial write merged into a poisoned buffered write
+     - listed
+   * - Writeback buffer merge
+     - ``wb_merge``
+     - write-partials with byte enables, a poisoned host writeback, a region writeback of its dirty bytes only and a write-partial over poisoned snoop data meet on one line behind a held AW; fewer AW transfers than writes in at least one group; every word's poison follows the merge rule
      - listed
    * - Request errors and drops
      - ``errors``, ``reset_first_cycle``
@@ -288,6 +356,12 @@ Second review cases
      - Status
    * - A read-own from a quiescing region to a set the walk has passed is recalled before isolation
      - ``quiesce_credit_behind_walk``
+     - listed
+   * - Every held credit of a quiescing region spent on a read-own behind the walk, each after the line before was recalled, costs no extra pass
+     - ``quiesce_read_own_behind_walk``
+     - listed
+   * - A read-own behind the walk while the walk's recall of another line is held, at the formal and the product sizes
+     - ``case_quiesce_read_own_late``
      - listed
    * - A response held by a quiescing region delays isolation; responses queued for a failed region are discarded and never reach the reloaded accelerator
      - ``reload_stale_response``

@@ -1,12 +1,17 @@
 rtl/pkg/cha_pkg.sv
 rtl/common/cha_fifo.sv
 rtl/common/cha_rr_arb.sv
+rtl/common/cha_onehot_mux.sv
 rtl/common/cha_ram_1r1w.sv
 rtl/ingress/cha_ingress_region_port.sv
 rtl/ingress/cha_ingress.sv
 rtl/tracker/cha_tracker_pkg.sv
 rtl/tracker/cha_tracker_issue.sv
 rtl/tracker/cha_tracker_entry.sv
+rtl/tracker/cha_tracker_alloc.sv
+rtl/tracker/cha_tracker_lookup.sv
+rtl/tracker/cha_tracker_victim.sv
+rtl/tracker/cha_tracker_end.sv
 rtl/tracker/cha_tracker.sv
 rtl/snoop_filter/cha_sf_plru.sv
 rtl/snoop_filter/cha_sf_decide.sv

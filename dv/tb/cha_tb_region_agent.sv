@@ -29,6 +29,11 @@ class cha_tb_region_agent;
   int unsigned snp_ready_pct = 100;
   int unsigned rsp_ready_pct = 100;
   int unsigned dat_ready_pct = 100;
+  // Most consecutive cycles a ready may stay low, 0 for no limit
+  int unsigned ready_low_max = 0;
+  // Chance per cycle that a ready drops for a burst of 1 to burst_len cycles
+  int unsigned burst_pct = 0;
+  int unsigned burst_len = 0;
   int unsigned delay_min[NUM_KINDS];
   int unsigned delay_max[NUM_KINDS];
   bit hold[NUM_KINDS];
@@ -62,12 +67,19 @@ class cha_tb_region_agent;
   dat_item_t dat_q[$];
   int unsigned outstanding;
   int unsigned snoops_seen[cha_line_t];
+  logic [TXN_ID_W-1:0] last_snoop_trk[cha_line_t];
   line_data_t last_grant_data[cha_line_t];
   line_poison_t last_grant_poison[cha_line_t];
   bit last_grant_error[cha_line_t];
   longint unsigned issued;
   longint unsigned completed;
   longint unsigned error_answers;
+
+  // Lines held per filter set, for the monitor's capacity check. A line whose writeback
+  // is in flight is not counted, because the home untracks it at the writeback's decision.
+  int unsigned held_per_set[SF_SETS];
+  cha_set_t census_touched[$];
+  bit census_reset;
 
   function new(int unsigned index);
     this.index = index;
@@ -82,6 +94,9 @@ class cha_tb_region_agent;
   function void reset();
     failed = 0;
     lines.delete();
+    foreach (held_per_set[set]) held_per_set[set] = 0;
+    census_touched.delete();
+    census_reset = 1;
     free_ids.delete();
     for (int i = 0; i < NUM_TXN_IDS; i++) begin
       txns[i].valid = 0;
@@ -94,6 +109,7 @@ class cha_tb_region_agent;
     outstanding = 0;
     credits = 0;
     snoops_seen.delete();
+    last_snoop_trk.delete();
   endfunction
 
   // Hand out transaction IDs from 0 again, as a newly loaded accelerator would
@@ -113,6 +129,25 @@ class cha_tb_region_agent;
     entry.pending = 0;
     entry.wb_pending = 0;
     return entry;
+  endfunction
+
+  function bit counts_as_held(line_t entry);
+    return entry.state != OWN_I && !entry.wb_pending;
+  endfunction
+
+  // Store a line's state and keep the census of held lines per set
+  function void put_line(cha_line_t line, line_t entry);
+    bit was_held;
+    bit is_held;
+    cha_set_t set;
+    was_held = lines.exists(line) && counts_as_held(lines[line]);
+    is_held = counts_as_held(entry);
+    lines[line] = entry;
+    if (was_held == is_held) return;
+    set = line[INSTANCE_W+:SET_W];
+    if (is_held) held_per_set[set]++;
+    else held_per_set[set]--;
+    census_touched.push_back(set);
   endfunction
 
   function region_line_state_e state_of(cha_line_t line);
@@ -168,11 +203,11 @@ class cha_tb_region_agent;
     entry.pending++;
     if (opcode == OP_WRITEBACK) entry.wb_pending = 1;
     if (opcode == OP_EVICT) entry.state = OWN_I;
-    lines[line] = entry;
+    put_line(line, entry);
     req.opcode = opcode;
     req.txn_id = TXN_ID_W'(id);
-    req.addr = addr_of(line);
-    req.epoch = '0;
+    req.addr   = addr_of(line);
+    req.epoch  = '0;
     req_q.push_back(req);
     return 1;
   endfunction
@@ -200,7 +235,7 @@ class cha_tb_region_agent;
     for (int w = 0; w < LINE_WORDS; w++) if (&mask[8*w+:8]) entry.poison[w] = 1'b0;
     entry.dirty |= mask;
     entry.state = OWN_DIRTY;
-    lines[line] = entry;
+    put_line(line, entry);
     return 1;
   endfunction
 
@@ -225,7 +260,7 @@ class cha_tb_region_agent;
     if (!txns[id].raw) begin
       entry = get_line(txns[id].line);
       if (entry.pending > 0) entry.pending--;
-      lines[txns[id].line] = entry;
+      put_line(txns[id].line, entry);
     end
     txns[id].valid = 0;
     free_ids.push_back(id);
@@ -277,6 +312,7 @@ class cha_tb_region_agent;
     entry = get_line(line);
     if (snoops_seen.exists(line)) snoops_seen[line]++;
     else snoops_seen[line] = 1;
+    last_snoop_trk[line] = snp.trk_id;
     if (hang || vanish) return;
     if (entry.state == OWN_DIRTY) begin
       push_rsp(RSP_SNP_ACK_DATA, snp.trk_id, KIND_SNOOP);
@@ -286,7 +322,7 @@ class cha_tb_region_agent;
     end
     entry.state = OWN_I;
     entry.dirty = '0;
-    lines[line] = entry;
+    put_line(line, entry);
   endfunction
 
   function void on_rsp(cha_rsp_t rsp);
@@ -313,7 +349,7 @@ class cha_tb_region_agent;
           entry.dirty = '0;
         end
         entry.wb_pending = 0;
-        lines[txns[id].line] = entry;
+        put_line(txns[id].line, entry);
       end
       OP_WRITE_PARTIAL: begin
         if (rsp.opcode == RSP_COMP_DATAREQ) begin
@@ -352,7 +388,7 @@ class cha_tb_region_agent;
       entry.data = txns[id].data;
       entry.poison = txns[id].poison;
       entry.dirty = '0;
-      lines[txns[id].line] = entry;
+      put_line(txns[id].line, entry);
     end
     if (!(hang || vanish)) push_rsp(RSP_ACK, dat.trk_id, KIND_ACK);
     complete(id);
