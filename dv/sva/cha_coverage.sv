@@ -64,8 +64,8 @@ module cha_coverage
     input cha_decision_t                       sf_trk_dec_c6,
     input logic                                sf_trk_vic_valid_c6,
     input logic                                trk_sf_vic_free_valid_q,
-    input logic              [NUM_ERR_SRC-1:0] err_valid,
-    input cha_err_rec_t      [NUM_ERR_SRC-1:0] err_rec
+    input logic              [  ERR_LANES-1:0] err_valid,
+    input cha_err_rec_t      [  ERR_LANES-1:0] err_rec
 );
 
   localparam int unsigned ANSWER_W = 3;
@@ -520,9 +520,9 @@ module cha_coverage
       end
 
       // Error log records
-      for (int source = 0; source < NUM_ERR_SRC; source++) begin
-        if (err_valid[source]) begin
-          sample_err_code = err_rec[source].code;
+      for (int lane = 0; lane < ERR_LANES; lane++) begin
+        if (err_valid[lane]) begin
+          sample_err_code = err_rec[lane].code;
           error_log_cg.sample();
         end
       end
