@@ -606,7 +606,7 @@ planted. A proof leaves the changed register or net unmatched, so that it is
 carried inside the proof with the logic that reads it, and it passes only if
 every output and every other register of the unit matches. A proof of a reset
 value therefore shows that the register is written before anything reads it.
-The proofs are not part of continuous integration, because each takes 13 to 21
+The proofs are not part of continuous integration, because each takes 10 to 21
 minutes on the shared machine. The ``M19`` proof file was also run once against a
 change that does alter behaviour (the timer's recall flag loaded with 1 at every
 restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
