@@ -477,7 +477,7 @@ tracker, and one for every tracker from a region that waits for nothing),
 ``dbuf_bank_share`` (requester data and memory data competing for the data buffer
 banks, with the longest run of ``axi_r_ready_o`` low checked against 8 cycles).
 
-.. list-table:: Results of ``make coverage``, 80 tests of ``dv/tests/tests.list``
+.. list-table:: Coverage of the 95 tests of ``dv/tests/tests.list`` that passed in Verilator
    :header-rows: 1
    :widths: 22 26 26
 
@@ -485,46 +485,47 @@ banks, with the longest run of ``axi_r_ready_o`` low checked against 8 cycles).
      - Lines
      - Branch arms
    * - ``common``
-     - 21 of 21 (100%)
+     - 29 of 29 (100%)
      - 24 of 24 (100%)
    * - ``data_buffer``
-     - 94 of 94 (100%)
-     - 68 of 68 (100%)
+     - 98 of 98 (100%)
+     - 72 of 72 (100%)
    * - ``ingress``
-     - 117 of 119 (98.3%)
-     - 42 of 46 (91.3%)
+     - 88 of 90 (97.8%)
+     - 37 of 40 (92.5%)
    * - ``mem_if``
-     - 96 of 96 (100%)
-     - 119 of 120 (99.2%)
+     - 94 of 94 (100%)
+     - 114 of 114 (100%)
    * - ``region_ctrl``
-     - 247 of 249 (99.2%)
-     - 83 of 86 (96.5%)
+     - 255 of 257 (99.2%)
+     - 91 of 94 (96.8%)
    * - ``snoop_engine``
-     - 61 of 61 (100%)
-     - 23 of 24 (95.8%)
+     - 68 of 68 (100%)
+     - 28 of 30 (93.3%)
    * - ``snoop_filter``
-     - 176 of 176 (100%)
-     - 101 of 102 (99.0%)
+     - 179 of 179 (100%)
+     - 103 of 104 (99.0%)
    * - ``top``
-     - 19 of 19 (100%)
-     - 2 of 2 (100%)
+     - 15 of 15 (100%)
+     - none
    * - ``tracker``
-     - 175 of 175 (100%)
-     - 158 of 162 (97.5%)
+     - 191 of 191 (100%)
+     - 160 of 164 (97.6%)
    * - Overall
-     - 1,006 of 1,010 (99.6%)
-     - 620 of 634 (97.8%)
+     - 1,017 of 1,021 (99.6%)
+     - 629 of 642 (98.0%)
 
+``drain_loaded`` (a known issue) and ``drain_loaded_clean`` failed in Verilator
+and left no data, so ``make coverage`` itself fails, and the figures above come
+from ``dv/coverage/report.py`` run on the merged data of the other 95 tests.
 The holes left are written to ``build/coverage/report.txt``. Three of them are
 ``if`` arms of the ingress request check that run but are not counted: each is a
 ``return`` inside a function, and the counts of the ``else`` arms below them
 show how often they were taken. The others are a saturating counter and the error
 log overflow count at their limits (2^32 and 2^16 events), a credit count above
-``REGION_CREDITS``, a drop count at its 15-pulse limit, an unaligned register
-address, a write to ``WIN_ENABLE`` without ``PSTRB[0]``, a read and a write memory
-error waiting in the same cycle, a stalled message after its region has failed,
-the allocation FIFO pointer wrapping, and four tracker paths for an allocation
-wake or a failed requester.
+``REGION_CREDITS``, an unaligned register address, a write to ``WIN_ENABLE``
+without ``PSTRB[0]``, two snoop engine timer arms, the allocation FIFO pointer
+wrapping, and four tracker paths for an allocation wake or a failed requester.
 
 Cover points
 ~~~~~~~~~~~~
@@ -583,11 +584,9 @@ because ``get_coverage()`` returns 0 in Verilator.
    * - ``cg_apb``
      - Register accesses with and without ``PSLVERR``
 
-In the run above 83 of the 85 bins are hit. The allocation FIFO never holds 24
-or more requests, because the overflow test that should fill it
-(``rand_overflow``) is not written. ``MEM_READS`` reads in flight are never
-reached: only the ``NUM_GENERAL`` (40) general trackers take requests that read
-memory, and 40 is the most seen (``tracker_reuse``).
+In the run above 84 of the 85 bins are hit. ``MEM_READS`` reads in flight are
+never reached: only the ``NUM_GENERAL`` (40) general trackers take requests that
+read memory, and 40 is the most seen.
 
 Deliberate test bugs
 --------------------
