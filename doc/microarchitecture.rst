@@ -223,7 +223,7 @@ for a port: a completion (``RSPK_COMP``), a data-request-and-complete
 ``rsp_trk_port_ready[port]`` says the port's queues have room for one more command
 of any kind, so a blocked port never holds up another. The tracker counts the
 response as sent when the command is taken. For a region's read-own,
-``rsp_trk_dat_sent`` also reports by slot, one cycle later, each data beat that the
+``rsp_trk_dat_sent_q`` also reports by slot, one cycle later, each data beat that the
 region's port accepted, and a failure of the region decides from it whether the
 region ever held the line. An error command sends an error completion, or two
 beats of error data with every poison bit set, without reading the buffer.
