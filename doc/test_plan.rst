@@ -372,6 +372,9 @@ Second review cases
    * - A failure before the region received any data of its read-own does not poison the line
      - ``fail_before_data``
      - listed
+   * - Error data taken by a region names a tracker that a later read-own of the region reuses; the read-own's data never leaves the home, so the failure does not poison the line
+     - ``fail_after_error_data``
+     - listed
    * - A request that would park on a slot freed in the same cycle looks up again instead
      - ``case_model_park_on_freed_slot`` (written for the formal size)
      - listed

@@ -46,13 +46,13 @@ module cha_response_checker
     end
   end
 
-  // Data taken by a region port reported by slot one cycle later
+  // Good data taken by a region port reported by slot one cycle later
   logic [NUM_TRACKERS-1:0] sent_expected;
 
   always_comb begin
     sent_expected = '0;
     for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
-      if (port_dat_valid_o[region] && port_dat_ready_i[region]) begin
+      if (port_dat_valid_o[region] && port_dat_ready_i[region] && !port_dat_o[region].error) begin
         sent_expected[cha_trk_t'(port_dat_o[region].trk_id)] = 1'b1;
       end
     end

@@ -692,6 +692,7 @@ module cha_tb;
       "quiesce_credit_behind_walk": test_quiesce_credit_behind_walk();
       "reload_stale_response": test_reload_stale_response();
       "fail_before_data": test_fail_before_data();
+      "fail_after_error_data": test_fail_after_error_data();
       "poison_partial_write": test_poison_partial_write();
       "drain": test_drain(1);
       "drain_clean": test_drain(0);

@@ -202,7 +202,7 @@ module cha_response
     // Queue outbound data beats
     assign data_push[port] = return_here && (return_cmd_q.error || dbuf_rsp_rd_data_valid_i);
     assign data_fire = port_dat_valid_o[port] && port_dat_ready_i[port];
-    assign data_sent[port] = data_fire;
+    assign data_sent[port] = data_fire && !data_head.error;
     assign data_sent_slot[port] = data_head.slot;
 
     cha_fifo #(
@@ -327,7 +327,8 @@ module cha_response
   end
 
   // Report the slots whose data a region took, so that a failure can tell a line the region
-  // received from one still queued here
+  // received from one still queued here. Error data is left out, because its slot names a
+  // tracker that ended when the error was queued and may already serve a read-own.
   logic [NUM_TRACKERS-1:0] dat_sent;
   logic [NUM_TRACKERS-1:0] dat_sent_q;
 

@@ -298,3 +298,73 @@
     u_apb.write(12'h024, 32'h0);
     flush_and_compare();
   endtask
+
+  // Error data carries the slot of a tracker that ended when the error was queued. A read-own
+  // that reuses the tracker and never leaves the home must not count as taken at a failure.
+  task automatic test_fail_after_error_data();
+    cha_line_t line;
+    logic [ADDR_W-1:0] wrong;
+    longint unsigned failed_at;
+    int unsigned waited;
+    int unsigned error_trk;
+    start();
+    quiet_knobs();
+    enable_region(1);
+    line  = fresh_line();
+    wrong = addr_of(fresh_line()) ^ (ADDR_W'(1) << OFFSET_W);
+    u_apb.write(12'h010, 32'd300);
+    u_apb.write(12'h024, 32'h1 << 5);
+
+    note("region 1 holds its data ready low and sends a read-own with wrong instance bits");
+    region[1].dat_ready_pct = 0;
+    region[1].issue_raw(OP_READ_OWN, wrong);
+    waited = 0;
+    while (!region_dat_out_valid[1] && waited < 200 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    if (!region_dat_out_valid[1]) fail("the error data never reached region 1's port");
+    error_trk = region_dat_out[1].trk_id;
+    tick(10);
+
+    note("region 1 reads a line from memory while the error data waits at its port");
+    region_do(1, OP_READ_OWN, line);
+    tick(8);
+
+    note("the error data leaves, and the port stalls again before the line's data arrives");
+    region[1].dat_ready_pct = 100;
+    waited = 0;
+    while (region_dat_out_valid[1] && waited < 20 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    region[1].dat_ready_pct = 0;
+    waited = 0;
+    while (!region_dat_out_valid[1] && waited < 400 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    if (!region_dat_out_valid[1]) fail("the read-own's data never reached region 1's port");
+    if (region_dat_out[1].trk_id != error_trk)
+      fail($sformatf(
+           "case not reached: the read-own took tracker %0d, the error data named %0d",
+           region_dat_out[1].trk_id,
+           error_trk
+           ));
+    note($sformatf("the read-own reuses tracker %0d and its data waits at the port", error_trk));
+
+    note("the acknowledge timeout fails region 1");
+    watch_failure(1, 5000, failed_at);
+    region[1].reset();
+    region[1].dat_ready_pct = 100;
+    wait_idle("the failure of region 1", 20000);
+
+    note("the host reads the line: memory data, not poison");
+    host_do(OP_READ_SHARED, line);
+    wait_idle("host read");
+    if (host.last_grant_poison[line] != '0)
+      fail($sformatf(
+           "host data of line 0x%0h came back poisoned (%b)", line, host.last_grant_poison[line]));
+    u_apb.write(12'h024, 32'h0);
+    flush_and_compare();
+  endtask
