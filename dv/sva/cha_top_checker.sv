@@ -269,7 +269,8 @@ module cha_top_checker
   assign apb_access = apb_psel_i && apb_penable_i;
   assign apb_read   = apb_access && !apb_pwrite_i;
   assign apb_write  = apb_access && apb_pwrite_i;
-  assign apb_target = apb_decode(apb_paddr_i[APB_ADDR_W-1:2]);
+  // An offset with bits [1:0] set is unmapped
+  assign apb_target = (apb_paddr_i[1:0] == 2'b00) ? apb_decode(apb_paddr_i[APB_ADDR_W-1:2]) : '0;
 
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
