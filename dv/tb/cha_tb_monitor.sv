@@ -125,6 +125,19 @@ module cha_tb_monitor
           ref_model.on_dat_in(r, region_dat_in[r]);
       end
 
+      // Region messages the home drops are counted and logged
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        if (region_rsp_in_valid[r] && region_rsp_in_ready[r] &&
+            !(region_active[r] && region_rsp_in[r].epoch == region_epoch[r]))
+          ref_model.on_region_drop(r, !region_active[r], 0, '0, region_rsp_in[r].trk_id);
+        if (region_dat_in_valid[r] && region_dat_in_ready[r] &&
+            !(region_active[r] && region_dat_in[r].epoch == region_epoch[r]))
+          ref_model.on_region_drop(r, !region_active[r], 0, '0, region_dat_in[r].trk_id);
+        if (region_req_valid[r] && !(region_active[r] && region_req[r].epoch == region_epoch[r]))
+          ref_model.on_region_drop(r, !region_active[r], 1, region_req[r].addr,
+                                   region_req[r].txn_id);
+      end
+
       // Requests last
       if (host_req_valid && host_req_ready) begin
         ref_model.on_request(HOST_PORT, host_req);
