@@ -49,7 +49,10 @@ module cha_tb_host
       rsp_out_ready_o <= 1'b0;
       dat_in_valid_o <= 1'b0;
       dat_out_ready_o <= 1'b0;
-      if (host != null) host.reset();
+      if (host != null && host.keep_through_reset && host.req_q.size() != 0) begin
+        req_valid_o <= 1'b1;
+        req_o <= host.req_q[0];
+      end else if (host != null) host.reset();
     end else begin
       // Take what the home sent
       if (snp_valid_i && snp_ready_o) host.on_snoop(snp_i);

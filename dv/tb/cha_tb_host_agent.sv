@@ -31,6 +31,9 @@ class cha_tb_host_agent;
   int unsigned delay_max[NUM_KINDS];
   bit hold[NUM_KINDS];
   bit allow_read_repeat;
+  // Keep the queued requests through the next reset and present the first one while reset is
+  // still low, so that it is valid in the first cycle after reset
+  bit keep_through_reset;
 
   // Random traffic
   bit random_on;
