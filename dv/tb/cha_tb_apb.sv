@@ -47,9 +47,11 @@ module cha_tb_apb
 
   // One transfer at a time when several processes use the port
   bit busy;
+  bit aborted;
 
   initial begin
     busy = 0;
+    aborted = 0;
     psel_o = 1'b0;
     penable_o = 1'b0;
     pwrite_o = 1'b0;
@@ -64,49 +66,81 @@ module cha_tb_apb
     return REGION_BASE + APB_ADDR_W'(region) * REGION_STRIDE + offset;
   endfunction
 
-  // One transfer: setup phase, then access phase until PREADY
+  // One transfer: setup phase, then access phase until PREADY. With immediate set, the setup
+  // phase is driven at once rather than after the next edge, so a caller on a falling edge can
+  // place it in the very next cycle. A reset drops the transfer and sets aborted.
   task automatic transfer(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
-                          output logic [APB_DATA_W-1:0] rdata, output bit slverr);
+                          output logic [APB_DATA_W-1:0] rdata, output bit slverr,
+                          input logic [APB_DATA_W/8-1:0] strobe = '1, input bit immediate = 0);
     int unsigned waits;
     while (busy) @(posedge clk);
     busy = 1;
-    @(posedge clk);
+    aborted = 0;
+    rdata = '0;
+    slverr = 0;
+    if (!immediate) @(posedge clk);
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
     paddr_o <= addr;
     pwdata_o <= write ? wdata : '0;
-    pstrb_o <= write ? '1 : '0;
+    pstrb_o <= write ? strobe : '0;
     @(posedge clk);
     penable_o <= 1'b1;
     waits = 0;
     do begin
       @(posedge clk);
       waits++;
-    end while (!pready_i && waits < APB_WAIT_LIMIT);
-    if (!pready_i) fail($sformatf("APB access to 0x%03h got no PREADY", addr));
-    rdata  = prdata_i;
-    slverr = pslverr_i;
+    end while (!pready_i && waits < APB_WAIT_LIMIT && rst_n);
+    if (!rst_n) begin
+      aborted = 1;
+    end else begin
+      if (!pready_i) fail($sformatf("APB access to 0x%03h got no PREADY", addr));
+      rdata  = prdata_i;
+      slverr = pslverr_i;
+    end
     psel_o <= 1'b0;
     penable_o <= 1'b0;
     pwrite_o <= 1'b0;
     busy = 0;
   endtask
 
+  // The manager is reset with the home, so a transfer in flight ends there
+  always @(negedge rst_n) begin
+    psel_o <= 1'b0;
+    penable_o <= 1'b0;
+  end
+
   task automatic write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
                        bit expect_error = 0);
     logic [APB_DATA_W-1:0] unused;
     bit slverr;
     transfer(1, addr, data, unused, slverr);
-    if (slverr != expect_error)
+    if (!aborted && slverr != expect_error)
       fail($sformatf("APB write 0x%03h: PSLVERR %0d, expected %0d", addr, slverr, expect_error));
+  endtask
+
+  // Write with byte strobes
+  task automatic write_strobe(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                              logic [APB_DATA_W/8-1:0] strobe, bit expect_error = 0);
+    logic [APB_DATA_W-1:0] unused;
+    bit slverr;
+    transfer(1, addr, data, unused, slverr, strobe);
+    if (!aborted && slverr != expect_error)
+      fail($sformatf(
+           "APB write 0x%03h strobes %b: PSLVERR %0d, expected %0d",
+           addr,
+           strobe,
+           slverr,
+           expect_error
+           ));
   endtask
 
   task automatic read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
                       input bit expect_error = 0);
     bit slverr;
     transfer(0, addr, '0, data, slverr);
-    if (slverr != expect_error)
+    if (!aborted && slverr != expect_error)
       fail($sformatf("APB read 0x%03h: PSLVERR %0d, expected %0d", addr, slverr, expect_error));
   endtask
 
