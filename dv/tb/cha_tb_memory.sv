@@ -154,6 +154,17 @@ module cha_tb_memory
     writes.push_back(write);
   endfunction
 
+  // Errors the home must log for the beat being taken: RRESP on the first failing beat of a
+  // read, RPOISON on every poisoned beat
+  function automatic void log_read_errors(read_t read);
+    logic [POISON_W-1:0] beat_poison;
+    beat_poison = read.poison[POISON_W*read.beat+:POISON_W];
+    if (read.resp_error[read.beat] && (read.beat == 0 || !read.resp_error[0]))
+      ref_model.on_memory_error(ERR_MEM_RRESP, read.line, 0, TXN_ID_W'(read.id));
+    if (beat_poison != '0)
+      ref_model.on_memory_error(ERR_MEM_POISON, read.line, 0, TXN_ID_W'(read.id));
+  endfunction
+
   function automatic bit idle();
     return reads.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && writes.size() == 0;
   endfunction
@@ -178,6 +189,7 @@ module cha_tb_memory
     end else begin
       // B first, so a read taken in the cycle of its B sees the write
       if (b_valid_o && b_ready_i) begin
+        if (writes[0].resp_error) ref_model.on_memory_error(ERR_MEM_BRESP, writes[0].line, 0, '0);
         apply_write(writes.pop_front());
       end
 
@@ -236,6 +248,7 @@ module cha_tb_memory
       // Read data, one beat a cycle; beats of different IDs interleave when allowed
       if (r_valid_o && r_ready_i) begin
         r_beats++;
+        log_read_errors(reads[r_sel]);
         reads[r_sel].beat++;
         if (reads[r_sel].beat == BEATS) begin
           id_busy[reads[r_sel].id] = 0;

@@ -76,6 +76,20 @@ class cha_tb_ref_model;
   window_t programmed[NUM_REGIONS][2];
   window_t latched[NUM_REGIONS][2];
 
+  // Error events in the order they reached the ports, and the drop counts they imply
+  typedef struct {
+    cha_err_e code;
+    int unsigned port;
+    logic [ADDR_W-1:0] addr;
+    logic [TXN_ID_W-1:0] txn_id;
+    longint unsigned cycle;
+  } err_event_t;
+
+  err_event_t error_events[$];
+  longint unsigned drop_stale[NUM_REGIONS];
+  longint unsigned drop_isolated[NUM_REGIONS];
+  longint unsigned drop_unexpected;
+
   // Statistics
   longint unsigned requests;
   longint unsigned grants_checked;
@@ -113,7 +127,11 @@ class cha_tb_ref_model;
     for (int r = 0; r < NUM_REGIONS; r++) begin
       for (int w = 0; w < 2; w++) latched[r][w].enable = 0;
       hung[r] = 0;
+      drop_stale[r] = 0;
+      drop_isolated[r] = 0;
     end
+    drop_unexpected = 0;
+    error_events.delete();
   endfunction
 
   // Take the memory content as the coherent value, after a reset dropped every cache
@@ -165,6 +183,26 @@ class cha_tb_ref_model;
     return $sformatf("region %0d", port);
   endfunction
 
+  function void log_event(cha_err_e code, int unsigned port, logic [ADDR_W-1:0] addr,
+                          logic [TXN_ID_W-1:0] txn_id);
+    error_events.push_back('{code: code, port: port, addr: addr, txn_id: txn_id, cycle: cycle
+                           });
+  endfunction
+
+  // A region message dropped at the port: isolated or failed first, then a stale epoch
+  function void on_region_drop(int unsigned region, bit isolated, bit is_request,
+                               logic [ADDR_W-1:0] addr, logic [TXN_ID_W-1:0] id);
+    if (isolated) drop_isolated[region]++;
+    else drop_stale[region]++;
+    log_event(isolated ? ERR_ISOLATED : ERR_STALE_EPOCH, region, is_request ? addr : '0, id);
+  endfunction
+
+  // A memory error seen on R or B; the record's port and txn_id are given by the caller
+  function void on_memory_error(cha_err_e code, cha_line_t line, int unsigned port,
+                                logic [TXN_ID_W-1:0] id);
+    log_event(code, port, addr_of(line), id);
+  endfunction
+
   function void set_hung(int unsigned region, bit value);
     hung[region] = value;
   endfunction
@@ -192,6 +230,7 @@ class cha_tb_ref_model;
   function void region_failed(int unsigned region, longint unsigned earliest);
     cha_line_t lines[$];
     longint unsigned arrivals[cha_line_t];
+    log_event(ERR_TIMEOUT, region, '0, '0);
     foreach (owner[line]) begin
       if (owner[line] != region) continue;
       if (region_holds.exists(line) && region_holds[line][region]) continue;
@@ -298,6 +337,8 @@ class cha_tb_ref_model;
     reqs[port][id].line = line_of(req.addr);
     reqs[port][id].error = predict_error(port, req);
     reqs[port][id].issue_cycle = cycle;
+    if (reqs[port][id].error != ERR_NONE)
+      log_event(reqs[port][id].error, port, req.addr, req.txn_id);
     if (reqs[port][id].error != ERR_NONE || req.opcode != OP_EVICT) return;
     // An evicting requester drops its clean copy as it sends the evict
     if (port == HOST_PORT) host_holds[line_of(req.addr)] = 0;
@@ -643,7 +684,10 @@ class cha_tb_ref_model;
   int unsigned unexpected_allowed;
   longint unsigned unexpected_seen;
 
-  function bit take_unexpected(string what);
+  function bit take_unexpected(string what, cha_err_e code, int unsigned port,
+                               logic [TXN_ID_W-1:0] trk);
+    drop_unexpected++;
+    log_event(code, port, '0, trk);
     if (unexpected_allowed == 0) begin
       fail($sformatf("%s (testbench)", what));
       return 0;
@@ -662,7 +706,11 @@ class cha_tb_ref_model;
         if (!ack_expected[port][trk]) begin
           void'(take_unexpected(
               $sformatf(
-                  "%s: acknowledge for tracker %0d that granted nothing", port_name(port), trk)
+                  "%s: acknowledge for tracker %0d that granted nothing", port_name(port), trk
+              ),
+              ERR_UNEXP_RSP,
+              port,
+              rsp.trk_id
           ));
           return;
         end
@@ -672,7 +720,12 @@ class cha_tb_ref_model;
       RSP_SNP_ACK, RSP_SNP_ACK_DATA: begin
         if (!snoops[port][trk].valid || snoops[port][trk].answered) begin
           void'(take_unexpected(
-              $sformatf("%s: snoop answer for tracker %0d with no snoop open", port_name(port), trk)
+              $sformatf(
+                  "%s: snoop answer for tracker %0d with no snoop open", port_name(port), trk
+              ),
+              ERR_UNEXP_RSP,
+              port,
+              rsp.trk_id
           ));
           return;
         end
@@ -684,7 +737,12 @@ class cha_tb_ref_model;
       end
       default:
       void'(take_unexpected(
-          $sformatf("%s: requester sent response %s", port_name(port), rsp.opcode.name())
+          $sformatf(
+              "%s: requester sent response %s", port_name(port), rsp.opcode.name()
+          ),
+          ERR_UNEXP_RSP,
+          port,
+          rsp.trk_id
       ));
     endcase
   endfunction
@@ -740,7 +798,13 @@ class cha_tb_ref_model;
       if (data_reqs[port][trk].beats == BEATS) data_reqs[port][trk].valid = 0;
     end else begin
       void'(take_unexpected(
-            $sformatf("%s: data beat for tracker %0d with nothing open", port_name(port), trk)));
+          $sformatf(
+              "%s: data beat for tracker %0d with nothing open", port_name(port), trk
+          ),
+          ERR_UNEXP_DATA,
+          port,
+          dat.trk_id
+      ));
     end
   endfunction
 

@@ -359,10 +359,11 @@ class cha_tb_region_agent;
   endfunction
 
   // One response and one data beat carrying a given epoch, which the home must drop
-  function void push_stale_rsp(cha_epoch_t epoch);
+  function void push_stale_rsp(cha_epoch_t epoch, logic [TXN_ID_W-1:0] trk = '0);
     rsp_item_t item;
     item.msg = '0;
     item.msg.opcode = RSP_ACK;
+    item.msg.trk_id = trk;
     item.msg.epoch = epoch;
     item.kind = KIND_ACK;
     item.due = cycle;
@@ -371,9 +372,10 @@ class cha_tb_region_agent;
     rsp_q.push_back(item);
   endfunction
 
-  function void push_stale_dat(cha_epoch_t epoch);
+  function void push_stale_dat(cha_epoch_t epoch, logic [TXN_ID_W-1:0] trk = '0);
     dat_item_t item;
     item.msg = '0;
+    item.msg.trk_id = trk;
     item.msg.byte_en = '1;
     item.msg.data = random_line();
     item.msg.epoch = epoch;
