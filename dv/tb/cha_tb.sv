@@ -660,6 +660,7 @@ module cha_tb;
   `include "cha_tb_tests_traffic.svh"
   `include "cha_tb_tests_rate.svh"
   `include "cha_tb_tests_review.svh"
+  `include "cha_tb_tests_regs.svh"
   `include "cha_tb_tests_errors.svh"
   `include "cha_tb_tests_quiesce.svh"
   `include "cha_tb_tests_failure.svh"
@@ -698,6 +699,19 @@ module cha_tb;
       "quiesce_reenable": test_quiesce_reenable();
       "filter_overflow": test_filter_overflow();
       "mem_errors_random": test_mem_errors_random();
+      "regs_access": test_regs_access();
+      "irq_sources": test_irq_sources();
+      "quiesce_software": test_quiesce_software();
+      "reset_apb_in_flight": test_reset_apb_in_flight();
+      "first_cycle_after_reset": test_first_cycle_after_reset();
+      "errlog_records": test_errlog_records();
+      "errlog_overflow": test_errlog_overflow();
+      "errors_back_to_back": test_errors_back_to_back();
+      "mem_error_records": test_mem_error_records();
+      "two_region_timeout": test_two_region_timeout();
+      "stale_flood": test_stale_flood();
+      "stale_flood_mixed": test_stale_flood_mixed();
+      "fail_read_own_at_port": test_fail_read_own_at_port();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));
