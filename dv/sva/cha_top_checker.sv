@@ -266,6 +266,11 @@ module cha_top_checker
   logic apb_write;
   apb_decode_t apb_target;
 
+  // A CMD write with both quiesce and enable set is refused
+  logic apb_cmd_refused;
+  assign apb_cmd_refused = apb_write && apb_target.in_region && apb_target.offset == RREG_CMD
+                           && apb_pstrb_i[0] && apb_pwdata_i[1:0] == 2'b11;
+
   assign apb_access = apb_psel_i && apb_penable_i;
   assign apb_read   = apb_access && !apb_pwrite_i;
   assign apb_write  = apb_access && apb_pwrite_i;
@@ -1020,7 +1025,8 @@ module cha_top_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                                 apb_access
                                 |-> apb_pslverr_o
-                                    == (!apb_target.mapped || (apb_write && apb_target.read_only)))
+                                    == (!apb_target.mapped || (apb_write && apb_target.read_only)
+                                        || apb_cmd_refused))
   else
     $error(
         "PSLVERR wrong for %s at %h",
