@@ -33,6 +33,7 @@ module cha_tb_memory
     line_poison_t poison;
     logic [BEATS-1:0] resp_error;
     longint unsigned due;
+    longint unsigned accepted;
     int unsigned beat;
   } read_t;
 
@@ -155,14 +156,14 @@ module cha_tb_memory
   endfunction
 
   // Errors the home must log for the beat being taken: RRESP on the first failing beat of a
-  // read, RPOISON on every poisoned beat
+  // read, RPOISON on every poisoned beat with an OKAY response
   function automatic void log_read_errors(read_t read);
     logic [POISON_W-1:0] beat_poison;
     beat_poison = read.poison[POISON_W*read.beat+:POISON_W];
     if (read.resp_error[read.beat] && (read.beat == 0 || !read.resp_error[0]))
-      ref_model.on_memory_error(ERR_MEM_RRESP, read.line, 0, TXN_ID_W'(read.id));
-    if (beat_poison != '0)
-      ref_model.on_memory_error(ERR_MEM_POISON, read.line, 0, TXN_ID_W'(read.id));
+      ref_model.on_read_error(ERR_MEM_RRESP, read.line, read.id, read.accepted);
+    if (beat_poison != '0 && !read.resp_error[read.beat])
+      ref_model.on_read_error(ERR_MEM_POISON, read.line, read.id, read.accepted);
   endfunction
 
   function automatic bit idle();
@@ -189,7 +190,7 @@ module cha_tb_memory
     end else begin
       // B first, so a read taken in the cycle of its B sees the write
       if (b_valid_o && b_ready_i) begin
-        if (writes[0].resp_error) ref_model.on_memory_error(ERR_MEM_BRESP, writes[0].line, 0, '0);
+        if (writes[0].resp_error) ref_model.on_write_error(writes[0].line);
         apply_write(writes.pop_front());
       end
 
@@ -235,7 +236,8 @@ module cha_tb_memory
           if (trace)
             note($sformatf("memory: RPOISON %b on ARID %0d line 0x%0h", words, read.id, read.line));
         end
-        read.due  = cycle + read_latency + urange(0, read_jitter);
+        read.accepted = cycle;
+        read.due = cycle + read_latency + urange(0, read_jitter);
         read.beat = 0;
         reads.push_back(read);
         reads_accepted++;

@@ -83,9 +83,34 @@ class cha_tb_ref_model;
     logic [ADDR_W-1:0] addr;
     logic [TXN_ID_W-1:0] txn_id;
     longint unsigned cycle;
+    bit any_source;
+    bit any_addr;
   } err_event_t;
 
+  // Memory read errors wait for the grant that names their requester
+  typedef struct {
+    int unsigned event_index;
+    int unsigned rid;
+    cha_line_t   line;
+  } pending_source_t;
+
+  typedef struct {
+    int unsigned port;
+    logic [TXN_ID_W-1:0] txn_id;
+    cha_line_t line;
+    longint unsigned cycle;
+  } grant_seen_t;
+
+  typedef struct {
+    int unsigned port;
+    logic [TXN_ID_W-1:0] txn_id;
+  } writer_t;
+
   err_event_t error_events[$];
+  pending_source_t pending_sources[$];
+  grant_seen_t last_grant[int unsigned];
+  // Requester of the next memory write of a line, where a test knows it
+  writer_t expected_writer[cha_line_t];
   longint unsigned drop_stale[NUM_REGIONS];
   longint unsigned drop_isolated[NUM_REGIONS];
   longint unsigned drop_unexpected;
@@ -132,6 +157,9 @@ class cha_tb_ref_model;
     end
     drop_unexpected = 0;
     error_events.delete();
+    pending_sources.delete();
+    last_grant.delete();
+    expected_writer.delete();
   endfunction
 
   // Take the memory content as the coherent value, after a reset dropped every cache
@@ -184,9 +212,9 @@ class cha_tb_ref_model;
   endfunction
 
   function void log_event(cha_err_e code, int unsigned port, logic [ADDR_W-1:0] addr,
-                          logic [TXN_ID_W-1:0] txn_id);
-    error_events.push_back('{code: code, port: port, addr: addr, txn_id: txn_id, cycle: cycle
-                           });
+                          logic [TXN_ID_W-1:0] txn_id, bit any_source = 0, bit any_addr = 0);
+    error_events.push_back('{code: code, port: port, addr: addr, txn_id: txn_id, cycle: cycle,
+                           any_source: any_source, any_addr: any_addr});
   endfunction
 
   // A region message dropped at the port: isolated or failed first, then a stale epoch
@@ -197,10 +225,40 @@ class cha_tb_ref_model;
     log_event(isolated ? ERR_ISOLATED : ERR_STALE_EPOCH, region, is_request ? addr : '0, id);
   endfunction
 
-  // A memory error seen on R or B; the record's port and txn_id are given by the caller
-  function void on_memory_error(cha_err_e code, cha_line_t line, int unsigned port,
-                                logic [TXN_ID_W-1:0] id);
-    log_event(code, port, addr_of(line), id);
+  // An R beat with an error: the record names the requester whose tracker number is the RID,
+  // which the grant on that tracker shows, before or after the beat
+  function void on_read_error(cha_err_e code, cha_line_t line, int unsigned rid,
+                              longint unsigned ar_cycle);
+    if (last_grant.exists(
+            rid
+        ) && last_grant[rid].line == line && last_grant[rid].cycle >= ar_cycle) begin
+      log_event(code, last_grant[rid].port, addr_of(line), last_grant[rid].txn_id);
+      return;
+    end
+    log_event(code, 0, addr_of(line), '0, 1);
+    pending_sources.push_back('{event_index: error_events.size() - 1, rid: rid, line: line});
+  endfunction
+
+  function void resolve_sources(int unsigned port, cha_dat_t dat, cha_line_t line);
+    last_grant[dat.trk_id] = '{port: port, txn_id: dat.txn_id, line: line, cycle: cycle};
+    for (int i = pending_sources.size() - 1; i >= 0; i--) begin
+      if (pending_sources[i].rid != dat.trk_id || pending_sources[i].line != line) continue;
+      error_events[pending_sources[i].event_index].port = port;
+      error_events[pending_sources[i].event_index].txn_id = dat.txn_id;
+      error_events[pending_sources[i].event_index].any_source = 0;
+      pending_sources.delete(i);
+    end
+  endfunction
+
+  // A B with an error: the writer is known only where the test named it
+  function void on_write_error(cha_line_t line);
+    if (expected_writer.exists(line)) begin
+      log_event(ERR_MEM_BRESP, expected_writer[line].port, addr_of(line),
+                expected_writer[line].txn_id);
+      expected_writer.delete(line);
+    end else begin
+      log_event(ERR_MEM_BRESP, 0, addr_of(line), '0, 1);
+    end
   endfunction
 
   function void set_hung(int unsigned region, bit value);
@@ -567,6 +625,7 @@ class cha_tb_ref_model;
     if (dat.grant != want)
       fail($sformatf("%s: grant %s, expected %s", where, dat.grant.name(), want.name()));
     if (dat.beat == 0) begin
+      resolve_sources(port, dat, line);
       if (hung_holder(line) >= 0 && hung_holder(line) != port) lose_line(line, hung_holder(line));
       if (reqs[port][id].opcode == OP_CLEAN_UNIQUE && present_of(line))
         fail($sformatf("%s: data although the host is still present; completion expected", where));
@@ -686,8 +745,13 @@ class cha_tb_ref_model;
 
   function bit take_unexpected(string what, cha_err_e code, int unsigned port,
                                logic [TXN_ID_W-1:0] trk);
+    string open_what;
     drop_unexpected++;
-    log_event(code, port, '0, trk);
+
+    // The record carries the line of the transaction on the tracker; with nothing open at any
+    // port every tracker is free and the address is 0
+    log_event(code, port, '0, trk, 0, code == ERR_UNEXP_RSP && trk < NUM_TRACKERS && open_items(
+              open_what) != 0);
     if (unexpected_allowed == 0) begin
       fail($sformatf("%s (testbench)", what));
       return 0;
