@@ -118,6 +118,9 @@
       id = region[port].req_q[$].txn_id;
     end
     wait_idle(what);
+
+    // The record may reach the log a few cycles after the answer
+    tick(10);
     expect_log(code, port, id, addr, 1, what);
   endtask
 
@@ -268,8 +271,14 @@
 
   function automatic string record_text(err_event_t record);
     return $sformatf(
-        "%s port %0d txn_id %0d address 0x%0h", record.code.name(), record.port, record.txn_id,
-        record.addr);
+        "%s port %0d txn_id %0d address 0x%0h%s%s",
+        record.code.name(),
+        record.port,
+        record.txn_id,
+        record.addr,
+        record.any_source ? " (any source)" : "",
+        record.any_addr ? " (any address)" : ""
+    );
   endfunction
 
   // Read and pop every record; returns the held and lost counts seen before the first pop
@@ -313,9 +322,12 @@
     read_log(records, held, lost);
   endtask
 
+  // Port and txn_id are left out where the model cannot name the source, and the address
+  // where it cannot name the tracker's line
   function automatic bit record_matches(err_event_t seen, err_event_t want);
-    return seen.code == want.code && seen.port == want.port && seen.txn_id == want.txn_id &&
-        seen.addr[ADDR_W-1:OFFSET_W] == want.addr[ADDR_W-1:OFFSET_W];
+    if (seen.code != want.code) return 0;
+    if (!want.any_source && (seen.port != want.port || seen.txn_id != want.txn_id)) return 0;
+    return want.any_addr || seen.addr == want.addr;
   endfunction
 
   // Compare the log with the events the reference model saw since first_event, when the log
@@ -415,12 +427,12 @@
 
     note("window, instance and opcode errors");
     first_event = ref_model.error_events.size();
-    region[0].issue_raw(OP_READ_OWN, addr_of(line_at('h6100)));
+    region[0].issue_raw(OP_READ_OWN, addr_of(line_at('h6100)) | ADDR_W'('h25));
     region[0].issue_raw(OP_WRITE_PARTIAL, addr_of(line_at('h5fff)));
     region[0].issue_raw(OP_READ_OWN, wrong);
     region[0].issue_raw(OP_READ_SHARED, addr_of(line_at('h6011)));
     region[0].issue_raw(cha_opcode_e'(4'hf), addr_of(line_at('h6012)));
-    host.issue_raw(OP_READ_UNIQUE, wrong);
+    host.issue_raw(OP_READ_UNIQUE, wrong | ADDR_W'('h3f));
     host.issue_raw(OP_NONE, addr_of(line_at('h6013)));
     host.issue_raw(OP_READ_OWN, addr_of(line_at('h6014)));
     host.issue_raw(cha_opcode_e'(4'h9), addr_of(line_at('h6015)));
@@ -475,6 +487,7 @@
     void'(host.store(owned));
     u_memory.inject_bresp[owned] = 1;
     host_do(OP_WRITEBACK, owned);
+    ref_model.expected_writer[owned] = '{port: HOST_PORT, txn_id: host.req_q[$].txn_id};
     settle_log();
     wait_memory_quiet("the writeback with a BRESP error");
     check_log("memory errors", first_event, 0);
@@ -564,17 +577,22 @@
     flush_and_compare();
   endtask
 
+  // The model's record of a memory error must name the requester the test used
+  function automatic void expect_model_source(int unsigned index, cha_err_e code, int unsigned port,
+                                              logic [TXN_ID_W-1:0] id);
+    if (index >= ref_model.error_events.size() || ref_model.error_events[index].code != code ||
+        ref_model.error_events[index].any_source || ref_model.error_events[index].port != port ||
+        ref_model.error_events[index].txn_id != id)
+      fail($sformatf("reference model did not name port %0d txn_id %0d for %s (testbench)", port,
+                     id, code.name()));
+  endfunction
+
   // A read with an RRESP error and a write with a BRESP error, each logged with its requester
   task automatic test_mem_error_records();
     cha_line_t line;
     cha_line_t written;
     int unsigned first_event;
-    int unsigned arid;
-    int unsigned port;
     logic [TXN_ID_W-1:0] id;
-    err_event_t records[$];
-    int unsigned held;
-    int unsigned lost;
     start();
     quiet_knobs();
     enable_region(0);
@@ -585,9 +603,11 @@
     first_event = ref_model.error_events.size();
     u_memory.inject_rresp_beats[line] = 2'b01;
     region_do(1, OP_READ_OWN, line);
+    id = region[1].req_q[$].txn_id;
     settle_log();
     if (region[1].last_grant_poison[line] != '1)
       fail("read-own after an RRESP error was not fully poisoned");
+    expect_model_source(first_event, ERR_MEM_RRESP, 1, id);
     check_log("RRESP on a region read", first_event, 0);
 
     note("host read-unique with RPOISON on word 5");
@@ -595,7 +615,9 @@
     first_event = ref_model.error_events.size();
     u_memory.inject_poison[line] = 8'b0010_0000;
     host_do(OP_READ_UNIQUE, line);
+    id = host.req_q[$].txn_id;
     settle_log();
+    expect_model_source(first_event, ERR_MEM_POISON, HOST_PORT, id);
     check_log("RPOISON on a host read", first_event, 0);
 
     note("region 0 writeback with BRESP error");
@@ -606,6 +628,7 @@
     first_event = ref_model.error_events.size();
     u_memory.inject_bresp[written] = 1;
     region_do(0, OP_WRITEBACK, written);
+    ref_model.expected_writer[written] = '{port: 0, txn_id: region[0].req_q[$].txn_id};
     settle_log();
     wait_memory_quiet("the writeback with a BRESP error");
     check_log("BRESP on a region writeback", first_event, 0);
@@ -618,6 +641,7 @@
     first_event = ref_model.error_events.size();
     u_memory.inject_bresp[written] = 1;
     host_do(OP_WRITEBACK, written);
+    ref_model.expected_writer[written] = '{port: HOST_PORT, txn_id: host.req_q[$].txn_id};
     settle_log();
     wait_memory_quiet("the writeback with a BRESP error");
     check_log("BRESP on a host writeback", first_event, 0);
@@ -824,6 +848,10 @@
     host_do(OP_READ_SHARED, modified);
     host_do(OP_READ_SHARED, clean);
     wait_idle("host reads");
+    if (!host.last_grant_poison.exists(modified) || !host.last_grant_poison.exists(clean)) begin
+      fail("the host reads were not answered");
+      return;
+    end
     if (host.last_grant_poison[modified] != '0)
       fail($sformatf("host line 0x%0h came back poisoned (%b) although region 1 never took it",
                      modified, host.last_grant_poison[modified]));

@@ -321,6 +321,12 @@
     u_apb.write(REG_ERRLOG_POP, 32'h1);
     u_apb.read_expect(REG_ERRLOG_STATUS, '1, 32'h0, "ERRLOG_STATUS after a pop of an empty log");
 
+    note("CMD with both quiesce and enable set is refused");
+    u_apb.write(region_addr(0, RG_CMD), CMD_QUIESCE | CMD_ENABLE, 1);
+    tick(20);
+    u_apb.read_expect(region_addr(0, RG_STATE), '1, 32'h0, "r0.STATE after a refused CMD");
+    if (credit_pulses != pulses) fail("credits came back after a refused CMD write");
+
     note("commands that do not act in the current state are ignored");
     u_apb.write(region_addr(0, RG_CMD), CMD_QUIESCE);
     tick(5);
@@ -556,12 +562,11 @@
     check_log("drops around the reload", first_event, 0);
 
     note("the new windows apply; the old one no longer does");
+    host.random_on = 0;
+    region[1].random_on = 0;
     region_do(0, OP_READ_OWN, line_at('h4180));
     region_do(0, OP_READ_OWN, line_at('h4300));
     wait_idle("read-own in the new windows");
-    host.random_on = 0;
-    region[1].random_on = 0;
-    wait_idle("traffic");
     error_case(0, OP_READ_OWN, addr_of(line_at('h4010)), ERR_WINDOW, "read-own in the old window");
     error_case(0, OP_READ_OWN, addr_of(line_at('h4301)), ERR_WINDOW, "read-own past window 1");
     flush_and_compare();
