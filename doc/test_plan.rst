@@ -191,6 +191,10 @@ Features
      - quiesce of a region owning lines in every set; requests on held credits during a quiesce
      - listed
    * -
+     - ``quiesce_software``
+     - quiesce and re-enable from the register port while other requesters run: windows written while active apply only at the enable, ``STATE`` and ``region_epoch_o`` move to the next epoch, exactly ``REGION_CREDITS`` credits return, messages while isolated and messages with the old epoch are dropped, counted and logged
+     - listed
+   * -
      - ``case_quiesce_full_fifo``, ``case_walk_join``
      - quiesce with a full region FIFO; second region joining a walk mid-pass; walk limit 1 and 16
      - listed
@@ -206,14 +210,46 @@ Features
      - ``case_timeout_during_writeback``
      - failure during a writeback, a write-partial and an acknowledge wait; enable after scrub done; enable before scrub done ignored
      - listed
+   * -
+     - ``fail_read_own_at_port``
+     - a region fails while the data of its read-own of a host-Modified line and of a clean line waits at its port with ready low; the host reads both back with their data and no poison; expiry measured from the data presentation
+     - listed
    * - Registers, error log and interrupt
      - ``errors``
      - reset values of the global registers and ``CREDITS``; PSLVERR for unmapped and read-only; error log pop; interrupt set and clear
      - listed
    * -
-     - ``test_regs``, ``test_errlog``
-     - reset value and access of every register; log full and overflow; clear in the cycle of a new event
-     - planned
+     - ``regs_access``
+     - reset value of every register; read and write of every writable field under byte strobes; PSLVERR and no change for writes to read-only registers, for every unmapped and misaligned offset, and for ``CMD`` with both bits set; write-only registers read 0; reads have no side effects; ``CMD`` without ``PSTRB[0]`` and commands in the wrong state are ignored
+     - listed
+   * -
+     - ``irq_sources``
+     - each status source in turn (quiesce done, region failed, scrub done, error logged, log overflow, memory error from RRESP and from BRESP): masked, enabled, masked again, not cleared by writing 0 or by a write without its byte strobe, cleared by writing 1; ``irq_o`` within 2 cycles of each write; OR of two enabled bits
+     - listed
+   * -
+     - ``errlog_records``
+     - one record of each code with its port, address and ``txn_id``: window, instance and opcode errors from the host and a region, stale epoch and isolated on a request, a response and a data beat in one cycle, unexpected responses and data, RPOISON on two beats, RRESP on beat 1, BRESP, timeout
+     - listed
+   * -
+     - ``errlog_overflow``
+     - 16 records fill the log, 5 more are counted as lost and not written, the log takes records again after it is read and keeps the lost count
+     - listed
+   * - Error records, one per event
+     - ``errors_back_to_back``
+     - 64 request errors on the host port in consecutive cycles: the first 16 logged in order and 48 counted as lost
+     - listed
+   * -
+     - ``mem_error_records``
+     - an RRESP error on a region read-own and RPOISON on a host read, each with the requester's port and ``txn_id``; BRESP errors on a region and a host writeback with the writer's port and ``txn_id``
+     - listed
+   * -
+     - ``two_region_timeout``
+     - two regions whose recalls wait at their ports fail in one cycle when ``TIMEOUT`` is lowered below both waits: two timeout records and both failed bits
+     - listed
+   * -
+     - ``stale_flood``, ``stale_flood_mixed``
+     - 1,000 stale-epoch requests in consecutive cycles, then 1,000 stale messages on the request, response and data channels at once: ``DROP_STALE`` reads exactly 1,000, 16 records are logged and the rest counted as lost, no credit returns, and the region works afterwards
+     - listed
 
 Corner cases
 ------------
@@ -271,6 +307,12 @@ the requester and memory models.
      - listed
    * - Reset in mid-traffic with recalls and a quiesce in flight
      - ``case_reset_during_quiesce``
+     - listed
+   * - Reset in mid-traffic while an APB write is in flight; every register then reads its reset value
+     - ``reset_apb_in_flight``
+     - listed
+   * - An APB write and a host request in the first cycle after reset; an enable during the filter clear acts at once and its credits follow the clear
+     - ``first_cycle_after_reset``
      - listed
    * - Start from random state in every flop before reset
      - every test, with the simulator's random initial values
