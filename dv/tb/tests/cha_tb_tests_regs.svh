@@ -665,19 +665,25 @@
       end
     join
     host.keep_through_reset = 0;
-    note($sformatf("APB write done %0d cycles after reset ended", cycle - released));
+    note($sformatf(
+         "APB write done %0d cycle after reset ended, setup phase in the first", cycle - released));
     u_apb.read_expect(REG_TIMEOUT, '1, 32'd777, "TIMEOUT written in the first cycle after reset");
     u_apb.read_expect(REG_ID, '1, ID_VALUE, "ID in the filter clear");
 
-    note("enable during the filter clear: active at once, credits only after the clear");
+    // The window writes and the enable take about 25 cycles, which fit in the product clear only
     pulses = credit_pulses;
     region_pulses = region[0].credit_pulses;
+    if (SF_SETS >= 64)
+      note("enable during the filter clear: active at once, credits only after the clear");
+    else
+      note($sformatf("enable: the %0d-cycle filter clear is too short to enable inside it",
+                     SF_SETS));
     enable_region_during_clear(0);
     u_apb.read_expect(region_addr(0, RG_STATE), 32'h33, {26'h0, 2'd1, 2'h0, REGION_ACTIVE},
-                      "r0.STATE after an enable during the filter clear");
-    if (u_monitor.since_reset >= SF_SETS)
+                      "r0.STATE after the enable");
+    if (SF_SETS >= 64 && u_monitor.since_reset >= SF_SETS)
       fail("the enable came after the filter clear (testbench)");
-    if (credit_pulses != pulses) fail("credit pulse during the filter clear");
+    if (SF_SETS >= 64 && credit_pulses != pulses) fail("credit pulse during the filter clear");
     wait_idle("host request held through reset");
     if (u_monitor.first_host_accept_edge <= SF_SETS)
       fail($sformatf(
@@ -690,7 +696,7 @@
          SF_SETS + 1
          ));
     while (region[0].credit_pulses - region_pulses < REGION_CREDITS &&
-           u_monitor.since_reset < 2 * SF_SETS)
+           u_monitor.since_reset < SF_SETS + 1000)
       tick();
     if (region[0].credits != REGION_CREDITS)
       fail($sformatf("region 0 holds %0d credits after the clear", region[0].credits));
