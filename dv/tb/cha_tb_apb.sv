@@ -68,7 +68,8 @@ module cha_tb_apb
 
   // One transfer: setup phase, then access phase until PREADY. With immediate set, the setup
   // phase is driven at once rather than after the next edge, so a caller on a falling edge can
-  // place it in the very next cycle. A reset drops the transfer and sets aborted.
+  // place it in the very next cycle. A transfer that meets a reset is dropped at the next edge
+  // and sets aborted, as the manager is reset with the home.
   task automatic transfer(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
                           output logic [APB_DATA_W-1:0] rdata, output bit slverr,
                           input logic [APB_DATA_W/8-1:0] strobe = '1, input bit immediate = 0);
@@ -104,12 +105,6 @@ module cha_tb_apb
     pwrite_o <= 1'b0;
     busy = 0;
   endtask
-
-  // The manager is reset with the home, so a transfer in flight ends there
-  always @(negedge rst_n) begin
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
-  end
 
   task automatic write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
                        bit expect_error = 0);
