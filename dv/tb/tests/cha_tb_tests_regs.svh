@@ -462,7 +462,7 @@
     enable_region(1);
 
     note("region 0 takes 40 lines of its window and dirties half of them");
-    owned = make_pool(40, 'h4000, 256);
+    owned = make_pool(40, 'h4000, 240);
     foreach (owned[i]) begin
       region_do(0, OP_READ_OWN, owned[i]);
       while (region[0].req_q.size() > 4) tick();
