@@ -156,13 +156,14 @@ module cha_tb_memory
   endfunction
 
   // Errors the home must log for the beat being taken: RRESP on the first failing beat of a
-  // read, RPOISON on every poisoned beat with an OKAY response
+  // read, RPOISON on every other beat with a poison bit set
   function automatic void log_read_errors(read_t read);
     logic [POISON_W-1:0] beat_poison;
-    beat_poison = read.poison[POISON_W*read.beat+:POISON_W];
-    if (read.resp_error[read.beat] && (read.beat == 0 || !read.resp_error[0]))
-      ref_model.on_read_error(ERR_MEM_RRESP, read.line, read.id, read.accepted);
-    if (beat_poison != '0 && !read.resp_error[read.beat])
+    bit first_failing;
+    beat_poison   = read.poison[POISON_W*read.beat+:POISON_W];
+    first_failing = read.resp_error[read.beat] && (read.beat == 0 || !read.resp_error[0]);
+    if (first_failing) ref_model.on_read_error(ERR_MEM_RRESP, read.line, read.id, read.accepted);
+    else if (beat_poison != '0)
       ref_model.on_read_error(ERR_MEM_POISON, read.line, read.id, read.accepted);
   endfunction
 
