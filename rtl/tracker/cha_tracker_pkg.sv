@@ -26,6 +26,7 @@ package cha_tracker_pkg;
     logic             datareq_pend;
     logic             data_pend;
     logic             comp_pend;
+    logic             data_sent;
     logic             data_wait;
     logic             write_pend;
     logic             write_out;
@@ -46,5 +47,15 @@ package cha_tracker_pkg;
     logic [BEATS-1:0] beats;
     cha_trk_t         victim_wait_idx;
   } cha_trk_entry_t;
+
+  // Lowest set bit of a tracker vector, zero if none
+  function automatic cha_trk_t first_set(logic [NUM_TRACKERS-1:0] vector);
+    cha_trk_t index;
+    index = '0;
+    for (int entry = NUM_TRACKERS - 1; entry >= 0; entry--) begin
+      if (vector[entry]) index = cha_trk_t'(entry);
+    end
+    return index;
+  endfunction
 
 endpackage
