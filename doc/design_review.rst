@@ -33,7 +33,7 @@ First review
      - With every victim slot taken, a request that needs one leaves the pipeline and tries again, but a newer allocation behind it takes each slot as it frees, so the first request can wait for ever.
      - serious
      - Waiting allocations queue in a FIFO. A freed slot is kept for the FIFO head, and while the FIFO is not empty every new allocation joins its tail.
-     - ``filter_overflow``, ``case_model_alloc_fifo_order``; planned: ``rand_overflow`` (worst wait against the victim bound)
+     - ``filter_overflow``, ``case_model_alloc_fifo_order``, ``victim_fifo_wait`` (victim buffer and allocation FIFO held full, worst wait against the victim bound), ``rand_overflow``
    * - R2
      - A region's write-partial to a line the host holds Modified: the region's bytes are written first and the host's snoop data then overwrites them.
      - serious
@@ -48,12 +48,12 @@ First review
      - In one cycle, a new request and a victim or walk transaction both join the list of one line, and neither sees the other, so the line gets two heads.
      - serious
      - One list insertion per cycle, compared with the insertion of the cycle before. Victims no longer join line lists.
-     - ``case_model_same_line_back_to_back`` (fails, in the known-issues list); one-owner property of ``make formal`` (bounded, depth 56)
+     - ``case_model_same_line_back_to_back``, ``walk_spawn_race`` (a delay sweep, since the cycle cannot be forced from the ports); one-owner property of ``make formal``
    * - R5
      - A lookup one cycle behind a decision that moved line V to the victim buffer finds V neither in the row nor in the buffer, allocates it again and grants a second owner.
      - serious
      - The decision stage forwards the victim it made together with the row, and a match counts as a victim-buffer hit.
-     - ``case_model_victim_forward``; one-owner and inclusion properties of ``make formal`` (bounded, depth 56)
+     - ``case_model_victim_forward``, ``victim_back_to_back`` (product and formal size); one-owner and inclusion properties of ``make formal``
    * - R6
      - A region is isolated while another requester's recall to it is still queued or in flight, so the recall is never answered or its dirty data is lost.
      - serious
@@ -73,12 +73,12 @@ First review
      - The victim bound of one recall was wrong: a victim waited behind every request on its line, and an allocation could wait through several slot turnovers.
      - serious
      - A victim tracker waits only for the line's decided transaction, other requests wait on the slot, and the bound is stated from the FIFO position.
-     - planned: ``rand_overflow``
+     - ``rand_overflow``, ``victim_fifo_wait`` (wait caused by victims bounded at the ports)
    * - R10
      - A drain needs 512 set reads and 2,048 spawned lookups, 43% of 6,000 cycles, but the walk was capped at a third of the lookups and its spawned lookups were not counted.
      - serious
      - Spawned lookups count as walk work, and the walk may take every second lookup slot while others wait.
-     - ``drain_loaded`` (drain time and other regions' throughput)
+     - ``drain_loaded`` (known issue), ``drain_loaded_clean``, ``drain_loaded_stress`` (drain time and other regions' throughput in one run)
    * - R11
      - Forwarding in the compare stage chained one decision into the next lookup's compare, two stages of logic in one cycle.
      - serious
@@ -113,7 +113,7 @@ First review
      - With the filter full, every allocation makes a victim, so allocations run at about 8 per slot hold time.
      - minor
      - None. It is inherent in an inclusive filter with a bounded victim buffer. The buffer now has 24 slots (see S6), and the overflow test reports the rate.
-     - planned: ``rand_overflow`` (allocation rate reported)
+     - ``rand_overflow`` (allocation rate reported)
 
 Second review
 -------------
@@ -146,7 +146,7 @@ Second review
      - A region's read-own of a host-Modified line has collected the host's data, but no data has gone to the region when the region fails. The line is then poisoned although the home held the only good copy.
      - serious
      - A read-own or write-partial that has sent the region nothing finishes its snoops, writes the collected data with its own poison and clears the region's ownership. Only lines the region held can be lost.
-     - ``fail_before_data``
+     - ``fail_before_data``, ``fail_read_own_at_port``, ``case_fail_with_data_at_port``
    * - S5
      - A request compares against the victim buffer and hits a slot that frees in the same cycle, then parks on it one cycle later and misses the wake-up. With light traffic the request and every later one to the line hang.
      - serious
@@ -180,5 +180,5 @@ The protocol models found two further cases that neither review had listed.
    * - M2
      - A read-own of a quiescing region ends while every tracker is taken by requests waiting on the same line. The recall of its line needs a new tracker, none can free, and the quiesce deadlocks.
      - serious
-     - The read-own's own tracker goes back into the line's list as the recall.
+     - The read-own's line is handed to the walk, which queues a recall transaction behind it once a tracker frees. The requests waiting on the line recall it themselves and end meanwhile, so a tracker always frees.
      - ``case_model_quiesce_read_own_waiters``
