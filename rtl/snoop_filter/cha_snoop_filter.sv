@@ -15,6 +15,7 @@ module cha_snoop_filter
   output cha_walk_row_t                     sf_walk_row_o,
   output logic                              sf_walk_own_valid_c6_o,
   output cha_spawn_t                        sf_walk_own_c6_o,
+  output logic                              sf_walk_contend_c3_o,
   output logic                              sf_trk_dec_valid_c6_o,
   output cha_decision_t                     sf_trk_dec_c6_o,
   output logic                              sf_trk_vic_valid_c6_o,
@@ -113,6 +114,9 @@ module cha_snoop_filter
       walk_last_q <= walk_take;
     end
   end
+
+  // Tell the walk that another source offers a lookup
+  assign sf_walk_contend_c3_o = trk_sf_lkp_valid_c3_i && (trk_sf_lkp_c3_i.kind != LKP_WALK);
 
   // Filter RAM
   logic                 ram_wr_en;
