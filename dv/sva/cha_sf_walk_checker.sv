@@ -28,7 +28,14 @@ module cha_sf_walk_checker
     input logic                                                       handoff_load,
     input cha_spawn_t                                                 handoff_head,
     input logic       [ NUM_REGIONS-1:0][$clog2(HANDOFF_DEPTH+1)-1:0] handoff_count_q,
-    input logic                                                       barrier
+    input logic                                                       barrier,
+    input logic                                                       sf_walk_contend_c3_i,
+    input logic                                                       paced,
+    input logic                                                       walk_slot_q,
+    input logic                                                       read_wait_q,
+    input logic                                                       read_fire,
+    input logic                                                       spawn_load,
+    input logic                                                       spawn_want
 );
 
   // Set read handshake
@@ -114,6 +121,28 @@ module cha_sf_walk_checker
     cover property (@(posedge clk) disable iff (!rst_n)
       member_q[region] ##1 walk_rcm_done_o[region]);
   end
+
+  // Pacing: one set read or spawn at a time, never two cycles running
+  a_pace_on_contend :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_walk_contend_c3_i |-> paced);
+
+  a_pace_one :
+  assert property (@(posedge clk) disable iff (!rst_n) paced |-> !(read_fire && spawn_load));
+
+  a_pace_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    paced && walk_slot_q |-> !spawn_load && (!read_fire || read_wait_q));
+
+  // A paced walk with work and room starts a read or spawn one cycle after a gap
+  a_pace_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    paced && !walk_slot_q && spawn_want |-> spawn_load || walk_sf_rd_valid_o);
+
+  c_paced_spawn :
+  cover property (@(posedge clk) disable iff (!rst_n) paced && spawn_load);
+
+  c_paced_read_held :
+  cover property (@(posedge clk) disable iff (!rst_n) paced && read_wait_q && read_fire);
 
   c_two_walkers :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(member_q) > 1);

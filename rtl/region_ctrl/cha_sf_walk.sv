@@ -20,6 +20,7 @@ module cha_sf_walk
     input  cha_walk_row_t                    sf_walk_row_i,
     input  logic                             sf_walk_own_valid_c6_i,
     input  cha_spawn_t                       sf_walk_own_c6_i,
+    input  logic                             sf_walk_contend_c3_i,
     output logic                             walk_trk_spawn_valid_o,
     output cha_spawn_t                       walk_trk_spawn_o,
     input  logic                             trk_walk_spawn_ready_i,
@@ -32,6 +33,11 @@ module cha_sf_walk
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned SET_COUNT_W = SET_W + 1;
   localparam int unsigned HANDOFF_COUNT_W = $clog2(HANDOFF_DEPTH + 1);
+  // Pacing lasts this many cycles past another source's last lookup
+  localparam int unsigned PACE_HOLD = 8;
+  localparam int unsigned PACE_HOLD_W = $clog2(PACE_HOLD + 1);
+  // Rows read ahead before spawns take precedence over set reads
+  localparam int unsigned ROW_AHEAD = 2;
 
   typedef logic [NUM_REGIONS-1:0] region_mask_t;
 
@@ -50,10 +56,10 @@ module cha_sf_walk
   region_mask_t                                      head_mask;
   logic                                              row_valid;
   cha_walk_row_t                                     head_row;
+  logic          [ ROW_COUNT_W-1:0]                  mask_count;
   // Only the bound checker reads the row FIFO ready, and the other FIFO flags are not needed
   // verilator lint_off UNUSEDSIGNAL
   logic                                              mask_pop_valid;
-  logic          [ ROW_COUNT_W-1:0]                  mask_count;
   logic                                              row_push_ready;
   logic          [ ROW_COUNT_W-1:0]                  row_count;
   // verilator lint_on UNUSEDSIGNAL
@@ -73,6 +79,15 @@ module cha_sf_walk
   logic                                              barrier;
   logic                                              barrier_clear;
 
+  logic          [ PACE_HOLD_W-1:0]                  pace_hold_q;
+  logic                                              paced;
+  logic                                              walk_slot_q;
+  logic                                              read_wait_q;
+  logic                                              read_want;
+  logic                                              read_go;
+  logic                                              spawn_want;
+  logic                                              spawn_go;
+
   // Set reads, one pass of every set per joined region
   for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_issue
     assign issuing[region] = member_q[region] && (issue_left_q[region] != '0);
@@ -80,7 +95,8 @@ module cha_sf_walk
         && (rows_left_q[region] == '0);
   end
 
-  assign walk_sf_rd_valid_o = (issuing != '0) && mask_push_ready;
+  assign read_want = (issuing != '0) && mask_push_ready;
+  assign walk_sf_rd_valid_o = read_go;
   assign walk_sf_rd_set_o = pointer_q;
   assign read_fire = walk_sf_rd_valid_o && sf_walk_rd_ready_i;
 
@@ -223,10 +239,40 @@ module cha_sf_walk
 
   assign limit = (reg_walk_limit_i == '0) ? WALK_LIMIT_W'(1) : limit_high;
 
+  // Pace set reads and spawns together
+  // While another source has offered a lookup within PACE_HOLD cycles, the walk starts at most one
+  // set read or spawn a cycle and none in the cycle after one. A read that the filter has not yet
+  // taken stays valid, and no spawn starts beside it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_hold_q <= '0;
+    end else if (sf_walk_contend_c3_i) begin
+      pace_hold_q <= PACE_HOLD_W'(PACE_HOLD);
+    end else if (pace_hold_q != '0) begin
+      pace_hold_q <= pace_hold_q - 1'b1;
+    end
+  end
+
+  assign paced = sf_walk_contend_c3_i || (pace_hold_q != '0);
+  assign spawn_want = (handoff_valid || (pending_ways != '0)) && spawn_room;
+  assign read_go = read_want && (!paced || read_wait_q
+      || (!walk_slot_q && (!spawn_want || (mask_count < ROW_COUNT_W'(ROW_AHEAD)))));
+  assign spawn_go = !paced || (!walk_slot_q && !read_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_slot_q <= 1'b0;
+      read_wait_q <= 1'b0;
+    end else begin
+      walk_slot_q <= read_fire || spawn_load;
+      read_wait_q <= walk_sf_rd_valid_o && !sf_walk_rd_ready_i;
+    end
+  end
+
   // Hand-offs go ahead of row spawns, since there are few of them
   assign spawn_room = !barrier && (inflight_q < limit) && (!spawn_valid_q || trk_walk_spawn_ready_i);
-  assign handoff_load = handoff_valid && spawn_room;
-  assign row_load = (pending_ways != '0) && !handoff_valid && spawn_room;
+  assign handoff_load = handoff_valid && spawn_room && spawn_go;
+  assign row_load = (pending_ways != '0) && !handoff_valid && spawn_room && spawn_go;
   assign spawn_load = handoff_load || row_load;
   assign row_pop = row_valid && (pending_ways == '0);
 
