@@ -213,6 +213,7 @@ module cha_top
   cha_walk_row_t     sf_walk_row;
   logic              sf_walk_own_valid_c6;
   cha_spawn_t        sf_walk_own_c6;
+  logic              sf_walk_contend_c3;
   logic              sf_init_done;
   logic [NUM_REGIONS-1:0]               walk_rcm_done;
 
@@ -363,6 +364,7 @@ module cha_top
     .sf_walk_row_o            (sf_walk_row),
     .sf_walk_own_valid_c6_o   (sf_walk_own_valid_c6),
     .sf_walk_own_c6_o         (sf_walk_own_c6),
+    .sf_walk_contend_c3_o     (sf_walk_contend_c3),
     .sf_trk_dec_valid_c6_o    (sf_trk_dec_valid_c6),
     .sf_trk_dec_c6_o          (sf_trk_dec_c6),
     .sf_trk_vic_valid_c6_o    (sf_trk_vic_valid_c6),
@@ -537,6 +539,7 @@ module cha_top
     .sf_walk_row_i           (sf_walk_row),
     .sf_walk_own_valid_c6_i  (sf_walk_own_valid_c6),
     .sf_walk_own_c6_i        (sf_walk_own_c6),
+    .sf_walk_contend_c3_i    (sf_walk_contend_c3),
     .walk_trk_spawn_valid_o  (walk_trk_spawn_valid),
     .walk_trk_spawn_o        (walk_trk_spawn),
     .trk_walk_spawn_ready_i  (trk_walk_spawn_ready),
