@@ -47,6 +47,7 @@ module cha_region_ctrl_tb;
   cha_walk_row_t                             sf_walk_row;
   logic                                      sf_walk_own_valid;
   cha_spawn_t                                sf_walk_own;
+  logic                                      sf_walk_contend;
   logic                                      walk_trk_spawn_valid;
   cha_spawn_t                                walk_trk_spawn;
   logic                                      trk_walk_spawn_ready;
@@ -92,6 +93,7 @@ module cha_region_ctrl_tb;
       .sf_walk_row_i         (sf_walk_row),
       .sf_walk_own_valid_c6_i(sf_walk_own_valid),
       .sf_walk_own_c6_i      (sf_walk_own),
+      .sf_walk_contend_c3_i  (sf_walk_contend),
       .walk_trk_spawn_valid_o(walk_trk_spawn_valid),
       .walk_trk_spawn_o      (walk_trk_spawn),
       .trk_walk_spawn_ready_i(trk_walk_spawn_ready),
@@ -233,6 +235,7 @@ module cha_region_ctrl_tb;
     end
     sf_walk_rd_ready = random_ready ? ($urandom_range(1) == 1) : 1'b1;
     trk_walk_spawn_ready = random_ready ? ($urandom_range(2) != 0) : 1'b1;
+    sf_walk_contend = random_ready ? ($urandom_range(15) == 0) : 1'b0;
   end
 
   always @(negedge clk) begin
@@ -527,6 +530,7 @@ module cha_region_ctrl_tb;
     sf_walk_row = '0;
     sf_walk_own_valid = 1'b0;
     sf_walk_own = '0;
+    sf_walk_contend = 1'b0;
     trk_walk_spawn_ready = 1'b1;
     trk_walk_spawn_done = 1'b0;
     random_ready = 1'b0;
