@@ -1204,6 +1204,11 @@ not reached yet, and the region then sees one recall of the line, after its
 acknowledge. The walk does not start a second pass for these lines, so each
 read-own adds at most one recall round trip to the drain.
 
+While the other requesters are running, the walk takes at most about half of
+the snoop filter's lookups and leaves the rest to them, so a drain under load
+takes longer than one with the other requesters idle. ``WALK_LIMIT`` caps the recalls in flight in both
+cases.
+
 The region becomes isolated only when all of the following hold:
 
 * Its ingress FIFO and the ingress stages hold none of its requests, and no
@@ -1575,3 +1580,7 @@ cycle, so both figures can hold together only while ``w`` is at most 0.528 beats
 per cycle. With more write traffic the drain cannot end before
 ``4096 / (1 - 0.6 w)`` cycles, whatever the order of the writes. ``make test``
 reports ``w`` and this bound from ``drain_loaded`` and ``drain_loaded_stress``.
+
+A drain of clean lines needs neither bandwidth. Under load it is limited by the
+snoop filter's one lookup a cycle instead, which it shares with the running
+regions as described under Quiesce.

@@ -169,8 +169,10 @@ same cycle, and otherwise sends the request back with ``alloc_wait`` low and
 
 The walk reads a set with ``walk_sf_rd_valid``, ``walk_sf_rd_set`` and
 ``sf_walk_rd_ready``, and gets the row on ``sf_walk_row_valid`` and ``sf_walk_row``
-(``cha_walk_row_t``). It takes at most every second lookup slot while a tracker
-lookup is waiting. It spawns one tracker transaction per owned line
+(``cha_walk_row_t``). The filter raises ``sf_walk_contend_c3`` in every cycle in
+which the tracker offers a lookup that is not a walk transaction's, and the walk
+paces its set reads and spawns on it as described under The drain budget. It
+spawns one tracker transaction per owned line
 (``walk_trk_spawn_*``), which is an ordinary member of the line's wait list with
 opcode ``OP_WALK``. The tracker pulses ``trk_walk_spawn_done`` when one ends.
 
@@ -307,18 +309,122 @@ room. The walk's checker asserts that no hand-off ever meets a full FIFO.
 The drain budget
 ~~~~~~~~~~~~~~~~
 
-A drain of 2,048 owned lines needs 512 set reads and 2,048 walk lookups. The walk
-takes at most every second lookup slot while others wait, and at most
-``WALK_LIMIT`` (16 after reset) walk transactions are in flight, each holding a
-general tracker. With the other regions idle, the drain therefore takes about
-2,048 times the life of one walk transaction (spawn to end) divided by the
-limit. Each read-own handed off during the quiesce adds one walk transaction and
-one recall round trip rather than a pass.
+A drain of 2,048 owned lines needs 512 set reads and 2,048 walk lookups, 2,560
+lookup slots in all. At most ``WALK_LIMIT`` (16 after reset) walk transactions
+are in flight, each holding a general tracker. With the other regions idle, the
+walk spawns at most one transaction every second cycle, because the tracker
+gives its insertion slot to the walk and to the ingress in turn. The drain
+therefore takes at least 4,096 cycles, and the rest is the round trip of the
+last recalls. Each read-own handed off during the quiesce adds one walk
+transaction and one recall round trip rather than a pass.
 
-With the other regions running, the walk's transactions and the others' requests
-share the general trackers, the inbound data path into the data buffer and the
-W channel. A dirty line's recall data takes one inbound beat a cycle of the
-single stream that the ingress writes into the data buffer, and two W beats. The
-walk's in-flight limit sets how much of these the drain takes. The write
-bandwidth that both loaded targets need together is given in the interface
-specification, under Write bandwidth of a loaded drain.
+While other sources use the filter, the walk is paced. Pacing is on in a cycle
+with ``sf_walk_contend_c3`` high and for ``PACE_HOLD`` (8) cycles after the last
+such cycle. While it is on, the walk starts at most one set read or spawn in a
+cycle and none in the cycle after one, so set reads and spawned lookups together
+take at most every second lookup slot. The hold keeps the walk paced through the
+short gaps between the other sources' lookups. A walk that also fills those gaps
+takes well over half of the slots: with a hold of one cycle, ``drain_loaded_clean``
+(seed 1) drained in 4,459 cycles, the walk took 0.57 of the slots and the running
+regions kept only 61%. A hold of 4 cycles gave 5,080 cycles and 71%, and holds
+of 8 and 16 cycles gave the seed 1 figures in the table below.
+
+A set read that the filter has not yet taken stays valid, and no spawn starts
+beside it. While fewer than ``ROW_AHEAD`` (2)
+rows are read or queued, a set read goes before a spawn, and otherwise a spawn
+goes first. With the other regions idle, pacing is off and the walk runs as
+above.
+
+Pacing counts the walk's starts, not its slots in the filter. A spawned lookup
+reaches the filter two or more cycles after its spawn, so a set read and a
+spawned lookup can still take two slots in a row, but over a drain the walk
+takes half of the slots (2,560 of the 5,160 cycles of ``drain_loaded_clean``,
+seed 1). A loaded clean drain therefore takes about 2 x 2,560 = 5,120 cycles,
+and the running regions get the other half of the lookups. The
+walk's checker asserts that a paced walk starts no two set reads or spawns in
+one cycle or in two cycles in a row, and that it starts one in the cycle after
+a gap whenever it has a line to spawn and room for it.
+
+With dirty lines, each recall waits for its data on the single stream that the
+ingress writes into the data buffer, which the others' writes also use, and
+each line needs two W beats. The drain is then set by that stream and by W
+rather than by lookup slots. The walk starts about 0.28 set reads or spawns a
+cycle (2,560 in the 9,140 cycles of ``drain_loaded``, seed 1), well below the
+paced rate, and its in-flight limit sets how many recalls wait for the stream. The write bandwidth that both loaded targets
+need together is given in the interface specification, under Write bandwidth of
+a loaded drain.
+
+The following figures were measured with ``make sim TEST=<test> SEED=<seed>``
+at the reset settings. ``make test`` runs seed 1 of each test and seeds 2 and 3
+of ``drain_loaded_clean``. The loaded tests report the throughput kept by
+regions 1, 2 and 3 during the drain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 16 24 24
+
+   * - Test
+     - Seed
+     - Drain (cycles)
+     - Throughput kept
+     - Target
+   * - ``drain``
+     - 1, 2, 3
+     - 4,130
+     - other regions idle
+     - within 6,000 cycles
+   * - ``drain_clean``
+     - 1, 2, 3
+     - 4,120
+     - other regions idle
+     - within 6,000 cycles
+   * - ``quiesce_read_own_behind_walk``
+     - 1, 2, 3
+     - 4,151
+     - other regions idle
+     - within 6,000 cycles
+   * - ``drain_loaded_clean``
+     - 1
+     - 5,160
+     - 71.7%, 72.0%, 71.9%
+     - 6,000 cycles and 60%
+   * - ``drain_loaded_clean``
+     - 2
+     - 5,160
+     - 71.6%, 71.7%, 72.3%
+     - 6,000 cycles and 60%
+   * - ``drain_loaded_clean``
+     - 3
+     - 5,153
+     - 71.3%, 71.2%, 71.1%
+     - 6,000 cycles and 60%
+   * - ``drain_loaded``
+     - 1
+     - 9,140 (missed)
+     - 63.5%, 63.2%, 63.7%
+     - 6,000 cycles and 60%
+   * - ``drain_loaded``
+     - 2
+     - 9,202 (missed)
+     - 63.9%, 63.3%, 63.6%
+     - 6,000 cycles and 60%
+   * - ``drain_loaded``
+     - 3
+     - 9,283 (missed)
+     - 63.8%, 64.3%, 63.8%
+     - 6,000 cycles and 60%
+   * - ``drain_loaded_stress``
+     - 1
+     - 8,333 (bound 7,150)
+     - 61.5%, 61.6%, 61.6%
+     - 60%, drain reported against its bound
+   * - ``drain_loaded_stress``
+     - 2
+     - 8,345 (bound 7,162)
+     - 61.6%, 61.5%, 61.5%
+     - 60%, drain reported against its bound
+   * - ``drain_loaded_stress``
+     - 3
+     - 8,275 (bound 7,161)
+     - 61.5%, 61.5%, 61.4%
+     - 60%, drain reported against its bound
