@@ -660,6 +660,7 @@ module cha_tb;
   `include "cha_tb_tests_traffic.svh"
   `include "cha_tb_tests_rate.svh"
   `include "cha_tb_tests_review.svh"
+  `include "cha_tb_tests_regs.svh"
   `include "cha_tb_tests_errors.svh"
   `include "cha_tb_tests_quiesce.svh"
   `include "cha_tb_tests_failure.svh"
@@ -693,6 +694,7 @@ module cha_tb;
       "quiesce_credit_behind_walk": test_quiesce_credit_behind_walk();
       "reload_stale_response": test_reload_stale_response();
       "fail_before_data": test_fail_before_data();
+      "fail_after_error_data": test_fail_after_error_data();
       "poison_partial_write": test_poison_partial_write();
       "drain": test_drain(1);
       "drain_clean": test_drain(0);
@@ -710,6 +712,19 @@ module cha_tb;
       "victim_fifo_wait": test_victim_fifo_wait();
       "walk_spawn_race": test_walk_spawn_race();
       "mixed_random_stalls": test_mixed_random_stalls();
+      "regs_access": test_regs_access();
+      "irq_sources": test_irq_sources();
+      "quiesce_software": test_quiesce_software();
+      "reset_apb_in_flight": test_reset_apb_in_flight();
+      "first_cycle_after_reset": test_first_cycle_after_reset();
+      "errlog_records": test_errlog_records();
+      "errlog_overflow": test_errlog_overflow();
+      "errors_back_to_back": test_errors_back_to_back();
+      "mem_error_records": test_mem_error_records();
+      "two_region_timeout": test_two_region_timeout();
+      "stale_flood": test_stale_flood();
+      "stale_flood_mixed": test_stale_flood_mixed();
+      "fail_read_own_at_port": test_fail_read_own_at_port();
       "dbuf_bank_share": test_dbuf_bank_share();
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();

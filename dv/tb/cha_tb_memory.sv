@@ -33,6 +33,7 @@ module cha_tb_memory
     line_poison_t poison;
     logic [BEATS-1:0] resp_error;
     longint unsigned due;
+    longint unsigned accepted;
     int unsigned beat;
   } read_t;
 
@@ -205,6 +206,18 @@ module cha_tb_memory
     writes.push_back(write);
   endfunction
 
+  // Errors the home must log for the beat being taken: RRESP on the first failing beat of a
+  // read, RPOISON on every other beat with a poison bit set
+  function automatic void log_read_errors(read_t read);
+    logic [POISON_W-1:0] beat_poison;
+    bit first_failing;
+    beat_poison   = read.poison[POISON_W*read.beat+:POISON_W];
+    first_failing = read.resp_error[read.beat] && (read.beat == 0 || !read.resp_error[0]);
+    if (first_failing) ref_model.on_read_error(ERR_MEM_RRESP, read.line, read.id, read.accepted);
+    else if (beat_poison != '0)
+      ref_model.on_read_error(ERR_MEM_POISON, read.line, read.id, read.accepted);
+  endfunction
+
   function automatic bit idle();
     return reads.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && writes.size() == 0;
   endfunction
@@ -229,6 +242,7 @@ module cha_tb_memory
     end else begin
       // B first, so a read taken in the cycle of its B sees the write
       if (b_valid_o && b_ready_i) begin
+        if (writes[0].resp_error) ref_model.on_write_error(writes[0].line);
         apply_write(writes.pop_front());
       end
 
@@ -274,7 +288,8 @@ module cha_tb_memory
           if (trace)
             note($sformatf("memory: RPOISON %b on ARID %0d line 0x%0h", words, read.id, read.line));
         end
-        read.due  = cycle + read_latency + urange(0, read_jitter);
+        read.accepted = cycle;
+        read.due = cycle + read_latency + urange(0, read_jitter);
         read.beat = 0;
         reads.push_back(read);
         reads_accepted++;
@@ -287,6 +302,7 @@ module cha_tb_memory
       // Read data, one beat a cycle; beats of different IDs interleave when allowed
       if (r_valid_o && r_ready_i) begin
         r_beats++;
+        log_read_errors(reads[r_sel]);
         reads[r_sel].beat++;
         if (reads[r_sel].beat == BEATS) begin
           id_busy[reads[r_sel].id] = 0;
