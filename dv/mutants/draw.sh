@@ -1,11 +1,12 @@
 #!/bin/bash
-# Mutant draw: draw.sh [COUNT]
+# Mutant draw: draw.sh [COUNT] [CONTROL]
 set -eu
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
 work=$repo/build/mutants/draw
 count=${1:-30}
+control=${2:-$((count / 2))}
 seed=${MUTANT_SEED:-cartmel-ha}
 units="ingress tracker snoop_filter snoop_engine mem_if data_buffer region_ctrl"
 
@@ -35,7 +36,9 @@ if [ ! -f "$table" ]; then
     printf "id\tfile\tline\told\tnew\toperator\tclass\ttest\tseed\n"
   } > "$table"
 fi
-next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 }' "$table" | sort -u | wc -l)
+retired=$(dirname "$table")/retired.tsv
+next_id=$(cat "$table" "$retired" 2> /dev/null \
+  | awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 0 }')
 
 # List every line an operator applies to
 echo "draw: listing candidate lines"
@@ -80,9 +83,8 @@ draw_class() {
   done
 }
 
-# Draw half from control logic and half from the rest, round-robin over the units, and
-# only ever append to the table
-control=$((count / 2))
+# Draw half from control logic and half from the rest unless told otherwise, round-robin
+# over the units, and only ever append to the table
 {
   draw_class control "$control"
   draw_class data $((count - control))
@@ -102,4 +104,4 @@ while IFS=$'\t' read -r file line class operators text; do
   echo "draw: $id $file:$line $class $operator -> $test"
 done < "$work/drawn.tsv"
 
-echo "draw: table has $next_id rows"
+echo "draw: the last id is now M$next_id"

@@ -46,13 +46,14 @@ run_mutant() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$repo/rtl" "$copy/rtl"
-  # Follow a line that edits above it have moved, if its text is still there exactly once
+  # Follow a line that edits above it have moved: where its text now stands more than once,
+  # take the place nearest the recorded line
   if [ -f "$copy/$file" ] && [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     local found
     found=$(OLD_TEXT=$old python3 -c 'import os, sys
 lines = open(sys.argv[1]).read().split("\n")
 hits = [n + 1 for n, text in enumerate(lines) if text == os.environ["OLD_TEXT"]]
-print(hits[0] if len(hits) == 1 else "")' "$copy/$file")
+print(min(hits, key=lambda n: abs(n - int(sys.argv[2]))) if hits else "")' "$copy/$file" "$line")
     [ -n "$found" ] && line=$found
   fi
   # Follow a line that a split moved to another file of the same folder, if the text is
