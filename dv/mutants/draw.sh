@@ -70,9 +70,11 @@ draw_class() {
       local file line
       file=$(cut -f1 <<< "$row")
       line=$(cut -f2 <<< "$row")
-      # Skip a line that an earlier draw already took
-      if awk -F'\t' -v f="$file" -v l="$line" '$2 == f && $3 == l { found = 1 } END { exit !found }' \
-        "$table"; then
+      # Skip a line that an earlier draw already took, also where edits have moved it since
+      local text
+      text=$(cut -f5 <<< "$row")
+      if awk -F'\t' -v f="$file" -v l="$line" -v t="$text" \
+        '$2 == f && ($3 == l || $4 == t) { found = 1 } END { exit !found }' "$table"; then
         continue
       fi
       echo "$row"
