@@ -4,12 +4,16 @@ module cha_formal_agent
   import cha_pkg::*;
   import cha_formal_pkg::*;
 #(
-    parameter bit IS_HOST = 1'b1
+    parameter bit IS_HOST = 1'b1,
+    // Force a stalled channel ready after FAIR_STALL cycles
+    parameter bit FAIR = 1'b1
 ) (
     input logic              clk,
     input logic              rst_n,
     input cha_agent_choice_t choice_i,
     input logic              requests_enabled_i,
+    // The region is failed or isolated, so the home ignores it
+    input logic              gone_i,
     input cha_epoch_t        epoch_i,
     input logic              credit_i,
 
@@ -42,6 +46,7 @@ module cha_formal_agent
     // Observed state for the properties
     output cha_line_state_e [NUM_LINES-1:0] line_state_o,
     output logic            [NUM_LINES-1:0] grant_o,
+    output logic            [NUM_LINES-1:0] open_o,
     output logic                            wrong_answer_o,
     output logic                            idle_o
 );
@@ -71,6 +76,12 @@ module cha_formal_agent
   // Inbound data in progress
   logic beat0_taken_q;
 
+  // Hang: once the region stops, it finishes only the transfers already offered
+  logic hung_q;
+  logic frozen;
+  logic rsp_hold_q;
+  logic dat_hold_q;
+
   // Fair readiness
   logic [1:0] snp_stall_q;
   logic [1:0] rsp_stall_q;
@@ -93,6 +104,7 @@ module cha_formal_agent
   logic store;
 
   assign outbox_free = !rsp_pending_q && beats_left_q == '0 && !release_q;
+  assign frozen = hung_q || choice_i.hang || gone_i;
 
   // Choose a legal request for the line's state
   always_comb begin
@@ -115,12 +127,12 @@ module cha_formal_agent
     end
   end
 
-  assign issue = choice_i.req_go && requests_enabled_i && !open_q[choice_i.req_line]
+  assign issue = choice_i.req_go && requests_enabled_i && !frozen && !open_q[choice_i.req_line]
                  && (IS_HOST ? !req_pending_q
                              : credit_count_q != '0 && epoch_i == epoch_q);
 
   // Stores go only to a line with no request in flight
-  assign store = choice_i.store_go && state_q[choice_i.store_line] == LINE_EXCLUSIVE
+  assign store = choice_i.store_go && !frozen && state_q[choice_i.store_line] == LINE_EXCLUSIVE
                  && !open_q[choice_i.store_line]
                  && !(req_pending_q && req_q.txn_id[0] == choice_i.store_line)
                  && !(issue && choice_i.req_line == choice_i.store_line)
@@ -143,11 +155,12 @@ module cha_formal_agent
   assign req_fire = IS_HOST ? req_pending_q && req_ready_i : issue;
 
   // Readiness toward the home: one inbound message a cycle, data first, then responses
-  assign dat_out_ready_o = (choice_i.dat_ready || dat_stall_q == 2'(FAIR_STALL))
-                           && !rsp_pending_q && !release_q;
-  assign rsp_out_ready_o = (choice_i.rsp_ready || rsp_stall_q == 2'(FAIR_STALL)) && outbox_free
-                           && !(dat_out_valid_i && dat_out_ready_o);
-  assign snp_ready_o = (choice_i.snp_ready || snp_stall_q == 2'(FAIR_STALL)) && outbox_free
+  assign dat_out_ready_o = (choice_i.dat_ready || FAIR && dat_stall_q == 2'(FAIR_STALL))
+                           && !frozen && !rsp_pending_q && !release_q;
+  assign rsp_out_ready_o = (choice_i.rsp_ready || FAIR && rsp_stall_q == 2'(FAIR_STALL))
+                           && !frozen && outbox_free && !(dat_out_valid_i && dat_out_ready_o);
+  assign snp_ready_o = (choice_i.snp_ready || FAIR && snp_stall_q == 2'(FAIR_STALL))
+                       && !frozen && outbox_free
                        && !beat0_taken_q && !(dat_out_valid_i && dat_out_ready_o)
                        && !(rsp_out_valid_i && rsp_out_ready_o);
 
@@ -167,15 +180,28 @@ module cha_formal_agent
   assign current_beat = beats_left_q[first_beat_q] ? first_beat_q : !first_beat_q;
 
   always_comb begin
-    rsp_in_valid_o = rsp_pending_q;
+    rsp_in_valid_o = rsp_pending_q && (!frozen || rsp_hold_q);
     rsp_in_o = rsp_q;
     rsp_in_o.epoch = IS_HOST ? '0 : epoch_i;
-    dat_in_valid_o = beats_left_q != '0;
+    dat_in_valid_o = beats_left_q != '0 && (!frozen || dat_hold_q);
     dat_in_o = '0;
     dat_in_o.trk_id = dat_trk_q;
     dat_in_o.beat = current_beat;
     dat_in_o.epoch = IS_HOST ? '0 : epoch_i;
     dat_in_o.byte_en = dat_byte_en_q;
+  end
+
+  // Hang and offered transfers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hung_q <= 1'b0;
+      rsp_hold_q <= 1'b0;
+      dat_hold_q <= 1'b0;
+    end else begin
+      if (choice_i.hang) hung_q <= 1'b1;
+      rsp_hold_q <= rsp_in_valid_o && !rsp_in_ready_i;
+      dat_hold_q <= dat_in_valid_o && !dat_in_ready_i;
+    end
   end
 
   // Fair stall counters
@@ -244,7 +270,7 @@ module cha_formal_agent
       if (store) state_q[choice_i.store_line] <= LINE_DIRTY;
 
       // Send the response and the data beats
-      if (rsp_pending_q && rsp_in_ready_i) rsp_pending_q <= 1'b0;
+      if (rsp_in_valid_o && rsp_in_ready_i) rsp_pending_q <= 1'b0;
       if (dat_in_valid_o && dat_in_ready_i) beats_left_q[current_beat] <= 1'b0;
 
       // Give up the line once the answer and its data have left
@@ -372,6 +398,7 @@ module cha_formal_agent
   end
 
   assign line_state_o = state_q;
+  assign open_o = open_q;
   assign idle_o = outbox_free && !req_pending_q && open_q == '0 && !beat0_taken_q;
 
 endmodule

@@ -3,7 +3,10 @@
 module cha_formal_memory
   import cha_pkg::*;
   import cha_formal_pkg::*;
-(
+#(
+    // Force a stalled channel ready after FAIR_STALL cycles
+    parameter bit FAIR = 1'b1
+) (
     input  logic               clk,
     input  logic               rst_n,
     input  cha_memory_choice_t choice_i,
@@ -39,11 +42,11 @@ module cha_formal_memory
   logic ar_fire;
   logic r_fire;
 
-  assign ar_ready_o = (choice_i.ar_ready || ar_stall_q == 2'(FAIR_STALL))
+  assign ar_ready_o = (choice_i.ar_ready || FAIR && ar_stall_q == 2'(FAIR_STALL))
                       && read_count_q != (READ_PTR_W + 1)'(READ_DEPTH);
   assign ar_fire = ar_valid_i && ar_ready_o;
   assign r_valid_o = read_count_q != '0
-                     && (choice_i.r_go || r_wait_q == 2'(FAIR_STALL) || r_hold_q);
+                     && (choice_i.r_go || FAIR && r_wait_q == 2'(FAIR_STALL) || r_hold_q);
   assign r_fire = r_valid_o && r_ready_i;
 
   always_comb begin
@@ -97,11 +100,11 @@ module cha_formal_memory
   logic [COUNT_W-1:0] w_total;
   logic [COUNT_W-1:0] matched;
 
-  assign aw_ready_o = choice_i.aw_ready || aw_stall_q == 2'(FAIR_STALL);
-  assign w_ready_o = choice_i.w_ready || w_stall_q == 2'(FAIR_STALL);
+  assign aw_ready_o = choice_i.aw_ready || FAIR && aw_stall_q == 2'(FAIR_STALL);
+  assign w_ready_o = choice_i.w_ready || FAIR && w_stall_q == 2'(FAIR_STALL);
   assign aw_fire = aw_valid_i && aw_ready_o;
   assign w_last_fire = w_valid_i && w_ready_o && w_i.last;
-  assign b_valid_o = b_owed_q != '0 && (choice_i.b_go || b_wait_q == 2'(FAIR_STALL) || b_hold_q);
+  assign b_valid_o = b_owed_q != '0 && (choice_i.b_go || FAIR && b_wait_q == 2'(FAIR_STALL) || b_hold_q);
   assign b_fire = b_valid_o && b_ready_i;
   assign aw_total = aw_waiting_q + COUNT_W'(aw_fire);
   assign w_total = w_waiting_q + COUNT_W'(w_last_fire);

@@ -9,7 +9,8 @@ package cha_formal_pkg;
   localparam logic [ADDR_W-1:0] LINE0_ADDR = ADDR_W'(32'h0000_0140);
   localparam logic [ADDR_W-1:0] LINE1_ADDR = ADDR_W'(32'h0000_0540);
 
-  // A channel stalled by its free choice is forced ready after this many cycles
+  // With fair readiness, a channel stalled by its free choice is forced ready after this
+  // many cycles
   localparam int unsigned FAIR_STALL = 2;
 
   // Line state as one requester sees it
@@ -31,6 +32,7 @@ package cha_formal_pkg;
     logic rsp_ready;
     logic dat_ready;
     logic beat_swap;
+    logic hang;
   } cha_agent_choice_t;
 
   // Free choices of the memory model

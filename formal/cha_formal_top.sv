@@ -4,17 +4,28 @@ module cha_formal_top
   import cha_pkg::*;
   import cha_formal_pkg::*;
 #(
+    // Neighbours take every message at once and memory answers without delay
+    parameter bit PROMPT = 1'b0,
+    // Without PROMPT, no channel stalls for more than FAIR_STALL cycles
+    parameter bit FAIR = 1'b0,
+    // A region may stop answering at any cycle
+    parameter bit HANG = 1'b1,
+    // Software may quiesce region 0 once, at any cycle after the setup
+    parameter bit QUIESCE = 1'b1,
+    // Last cycle after reset in which the quiesce may be written, 0 for no limit
+    parameter int unsigned QUIESCE_WINDOW = 0,
+    // Region timeout in cycles, written during the setup
+    parameter int unsigned TIMEOUT = 4,
+    // Requests each requester may send, 0 for no limit
+    parameter int unsigned REQUEST_BUDGET = 0,
+    // Requesters that may send requests, regions first and the host last
+    parameter logic [NUM_PORTS-1:0] REQUESTERS = '1,
+    // Last cycle after reset in which a request may be sent, 0 for no limit
+    parameter int unsigned REQUEST_WINDOW = 0,
     // Cycles from the quiesce command to the quiesce-done interrupt
     parameter int unsigned QUIESCE_BOUND = 40,
-    // Neighbours accept every message at once and memory answers without delay, which
-    // leaves the choices of requests, stores and beat order and reaches deeper in a proof
-    parameter bit PROMPT = 1'b1,
-    // Cycles after reset that follow the fixed opening, 0 for none
-    parameter int unsigned OPENING = 28,
-    // Requests each requester may send after the opening, 0 for no limit
-    parameter int unsigned REQUEST_BUDGET = 1,
-    // Cycles after the opening in which requests may start, 0 for no limit
-    parameter int unsigned REQUEST_WINDOW = 6
+    // Cycles a line with open requests waits for its next answer when every ready stays high
+    parameter int unsigned RESPONSE_BOUND = 40
 ) (
     input logic                                 clk,
     input cha_agent_choice_t                    host_choice_i,
@@ -23,10 +34,11 @@ module cha_formal_top
     input logic                                 quiesce_choice_i
 );
 
-  localparam int unsigned NUM_WRITES = 7;
-  localparam int unsigned STEP_W = 3;
-  localparam int unsigned QUIESCE_AGE_W = 8;
+  localparam int unsigned NUM_WRITES = 8;
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned AGE_W = 8;
   localparam int unsigned QUIESCE_REGION = 0;
+  localparam int unsigned BUDGET_W = 4;
 
   // Reset for the first two cycles; the only state with an initial value
   logic [1:0] reset_count_q = '0;
@@ -170,32 +182,43 @@ module cha_formal_top
       .irq_o                 (irq)
   );
 
-  // The quiesce proof issues the command right after the opening, with no other traffic
-`ifdef CHA_PROVE_QUIESCE
-  localparam bit QUIESCE_ALONE = 1'b1;
-`else
-  localparam bit QUIESCE_ALONE = 1'b0;
-`endif
+  // Region state, the only signal taken from inside the design. A region is gone once it is
+  // failed, or isolated after it was enabled, because the home then ignores it.
+  cha_region_state_e [NUM_REGIONS-1:0] region_state;
+  logic [NUM_REGIONS-1:0] region_enabled_q;
+  logic [NUM_REGIONS-1:0] region_gone;
 
-  // Count cycles of the opening
-  localparam int unsigned CYCLE_W = 6;
-  logic [CYCLE_W-1:0] cycle_q;
-  logic opening;
+  assign region_state = u_cha_top.rcm_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) region_enabled_q <= '0;
+    else
+      for (int r = 0; r < NUM_REGIONS; r++)
+      if (region_state[r] != REGION_ISOLATED) region_enabled_q[r] <= 1'b1;
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      region_gone[r] = region_state[r] == REGION_FAILED
+                       || region_enabled_q[r] && region_state[r] == REGION_ISOLATED;
+    end
+  end
+
+  // Cycles since reset, for the windows
+  logic [AGE_W-1:0] cycle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycle_q <= '0;
     else if (cycle_q != '1) cycle_q <= cycle_q + 1'b1;
   end
 
-  assign opening = int'(cycle_q) < OPENING;
-
-  // Software: open window 0 of each region over every line, enable both, enable the
-  // quiesce-done interrupts, and later quiesce region 0 once if the choice says so
+  // Software: open window 0 of each region over every line, enable both, set the timeout,
+  // enable the quiesce-done interrupts, and later quiesce region 0 once if the choice says so
   logic [STEP_W-1:0] step_q;
   logic access_q;
   logic quiesce_sent_q;
   logic quiesce_access;
-  logic [QUIESCE_AGE_W-1:0] quiesce_age_q;
+  logic [AGE_W-1:0] quiesce_age_q;
   logic [APB_ADDR_W-1:0] write_addr;
   logic [APB_DATA_W-1:0] write_data;
   logic programmed;
@@ -204,20 +227,23 @@ module cha_formal_top
     write_addr = '0;
     write_data = '0;
     case (step_q)
-      3'd0: {write_addr, write_data} = {12'h110, 32'hffff_ffc0};
-      3'd1: {write_addr, write_data} = {12'h128, 32'h0000_0001};
-      3'd2: {write_addr, write_data} = {12'h104, 32'h0000_0002};
-      3'd3: {write_addr, write_data} = {12'h150, 32'hffff_ffc0};
-      3'd4: {write_addr, write_data} = {12'h168, 32'h0000_0001};
-      3'd5: {write_addr, write_data} = {12'h144, 32'h0000_0002};
-      3'd6: {write_addr, write_data} = {12'h024, 32'h0000_0003};
+      4'd0: {write_addr, write_data} = {12'h110, 32'hffff_ffc0};
+      4'd1: {write_addr, write_data} = {12'h128, 32'h0000_0001};
+      4'd2: {write_addr, write_data} = {12'h104, 32'h0000_0002};
+      4'd3: {write_addr, write_data} = {12'h150, 32'hffff_ffc0};
+      4'd4: {write_addr, write_data} = {12'h168, 32'h0000_0001};
+      4'd5: {write_addr, write_data} = {12'h144, 32'h0000_0002};
+      4'd6: {write_addr, write_data} = {12'h010, 32'(TIMEOUT)};
+      4'd7: {write_addr, write_data} = {12'h024, 32'h0000_0003};
       default: {write_addr, write_data} = {12'h104, 32'h0000_0001};
     endcase
   end
 
-  assign quiesce_access = step_q == STEP_W'(NUM_WRITES) && !quiesce_sent_q
-                          && ((quiesce_choice_i || QUIESCE_ALONE) && !opening || access_q);
   assign programmed = step_q == STEP_W'(NUM_WRITES);
+  assign quiesce_access = programmed && !quiesce_sent_q
+                          && (QUIESCE && quiesce_choice_i
+                              && (QUIESCE_WINDOW == 0 || int'(cycle_q) <= QUIESCE_WINDOW)
+                              || access_q);
   assign apb_psel = !programmed || quiesce_access;
   assign apb_penable = access_q;
   assign apb_pwrite = 1'b1;
@@ -232,33 +258,20 @@ module cha_formal_top
       quiesce_age_q <= '0;
     end else begin
       access_q <= apb_psel && !access_q;
-      if (apb_psel && access_q && step_q < STEP_W'(NUM_WRITES)) step_q <= step_q + 1'b1;
+      if (apb_psel && access_q && !programmed) step_q <= step_q + 1'b1;
       if (quiesce_access && access_q) quiesce_sent_q <= 1'b1;
       if (quiesce_sent_q && quiesce_age_q != '1) quiesce_age_q <= quiesce_age_q + 1'b1;
     end
   end
 
-  // Requesters
-  cha_line_state_e [NUM_PORTS-1:0][NUM_LINES-1:0] line_state;
-  logic [NUM_PORTS-1:0][NUM_LINES-1:0] line_grant;
-  logic [NUM_PORTS-1:0] wrong_answer;
-  logic [NUM_PORTS-1:0] agent_idle;
+  // Requests sent per requester, for the budget
+  logic [NUM_PORTS-1:0][BUDGET_W-1:0] requests_q;
   logic [NUM_PORTS-1:0] requests_enabled;
-
-  // The quiescing region stops sending when the command is written, so nothing it sends
-  // can arrive after its isolation
-  always_comb begin
-    requests_enabled = '1;
-    if (quiesce_sent_q || quiesce_access) requests_enabled[QUIESCE_REGION] = 1'b0;
-  end
-
-  // Requests sent after the opening, per requester
-  logic [NUM_PORTS-1:0][1:0] requests_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       requests_q <= '0;
-    end else if (!opening) begin
+    end else begin
       if (host_req_valid && host_req_ready && requests_q[HOST_PORT] != '1)
         requests_q[HOST_PORT] <= requests_q[HOST_PORT] + 1'b1;
       for (int r = 0; r < NUM_REGIONS; r++)
@@ -266,42 +279,25 @@ module cha_formal_top
     end
   end
 
-  // Choices. The opening is a fixed script with no choice, so a bounded proof spends its
-  // depth on the free cycles after it: the host reads line 1 unique and writes it, and
-  // region 0 reads line 0 for ownership and writes it. Readiness is fixed when prompt.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++)
+    requests_enabled[p] = REQUESTERS[p]
+                          && (REQUEST_BUDGET == 0 || int'(requests_q[p]) < REQUEST_BUDGET)
+                          && (REQUEST_WINDOW == 0 || int'(cycle_q) <= REQUEST_WINDOW);
+  end
+
+  // Choices. Prompt neighbours are always ready, and only regions may hang.
   cha_agent_choice_t host_choice;
   cha_agent_choice_t [NUM_REGIONS-1:0] region_choice;
   cha_memory_choice_t memory_choice;
 
   always_comb begin
-    host_choice   = host_choice_i;
+    host_choice = host_choice_i;
     region_choice = region_choice_i;
     memory_choice = memory_choice_i;
-    if (opening) begin
-      host_choice = '0;
-      region_choice = '0;
-      host_choice.req_go = cycle_q == CYCLE_W'(4);
-      host_choice.req_line = 1'b1;
-      host_choice.req_kind = 1'b1;
-      host_choice.store_go = 1'b1;
-      host_choice.store_line = 1'b1;
-      region_choice[0].req_go = cycle_q == CYCLE_W'(8);
-      region_choice[0].store_go = 1'b1;
-    end
-    if (REQUEST_WINDOW != 0 && int'(cycle_q) >= OPENING + REQUEST_WINDOW) begin
-      host_choice.req_go = 1'b0;
-      for (int r = 0; r < NUM_REGIONS; r++) region_choice[r].req_go = 1'b0;
-    end
-    if (REQUEST_BUDGET != 0 && !opening) begin
-      if (int'(requests_q[HOST_PORT]) >= REQUEST_BUDGET) host_choice.req_go = 1'b0;
-      for (int r = 0; r < NUM_REGIONS; r++)
-      if (int'(requests_q[r]) >= REQUEST_BUDGET) region_choice[r].req_go = 1'b0;
-    end
-    if (QUIESCE_ALONE) begin
-      host_choice.req_go = host_choice.req_go && opening;
-      for (int r = 1; r < NUM_REGIONS; r++) region_choice[r].req_go = 1'b0;
-    end
-    if (PROMPT || opening) begin
+    host_choice.hang = 1'b0;
+    for (int r = 0; r < NUM_REGIONS; r++) region_choice[r].hang = HANG && region_choice_i[r].hang;
+    if (PROMPT) begin
       {host_choice.snp_ready, host_choice.rsp_ready, host_choice.dat_ready} = '1;
       for (int r = 0; r < NUM_REGIONS; r++)
       {region_choice[r].snp_ready, region_choice[r].rsp_ready, region_choice[r].dat_ready} = '1;
@@ -309,13 +305,25 @@ module cha_formal_top
     end
   end
 
+  // Requesters
+  cha_line_state_e [NUM_PORTS-1:0][NUM_LINES-1:0] line_state;
+  logic [NUM_PORTS-1:0][NUM_LINES-1:0] line_grant;
+  logic [NUM_PORTS-1:0][NUM_LINES-1:0] line_open;
+  logic [NUM_PORTS-1:0] wrong_answer;
+  logic [NUM_PORTS-1:0] agent_idle;
+  logic [NUM_PORTS-1:0] port_gone;
+
+  assign port_gone = {1'b0, region_gone};
+
   cha_formal_agent #(
-      .IS_HOST(1'b1)
+      .IS_HOST(1'b1),
+      .FAIR   (FAIR)
   ) u_host (
       .clk               (clk),
       .rst_n             (rst_n),
       .choice_i          (host_choice),
       .requests_enabled_i(requests_enabled[HOST_PORT]),
+      .gone_i            (1'b0),
       .epoch_i           ('0),
       .credit_i          (1'b0),
       .req_valid_o       (host_req_valid),
@@ -338,18 +346,21 @@ module cha_formal_top
       .dat_out_i         (host_dat_out),
       .line_state_o      (line_state[HOST_PORT]),
       .grant_o           (line_grant[HOST_PORT]),
+      .open_o            (line_open[HOST_PORT]),
       .wrong_answer_o    (wrong_answer[HOST_PORT]),
       .idle_o            (agent_idle[HOST_PORT])
   );
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
     cha_formal_agent #(
-        .IS_HOST(1'b0)
+        .IS_HOST(1'b0),
+        .FAIR   (FAIR)
     ) u_region (
         .clk               (clk),
         .rst_n             (rst_n),
         .choice_i          (region_choice[r]),
         .requests_enabled_i(requests_enabled[r]),
+        .gone_i            (region_gone[r]),
         .epoch_i           (region_epoch[r]),
         .credit_i          (region_credit[r]),
         .req_valid_o       (region_req_valid[r]),
@@ -372,13 +383,16 @@ module cha_formal_top
         .dat_out_i         (region_dat_out[r]),
         .line_state_o      (line_state[r]),
         .grant_o           (line_grant[r]),
+        .open_o            (line_open[r]),
         .wrong_answer_o    (wrong_answer[r]),
         .idle_o            (agent_idle[r])
     );
   end
 
   // Memory
-  cha_formal_memory u_memory (
+  cha_formal_memory #(
+      .FAIR(FAIR)
+  ) u_memory (
       .clk       (clk),
       .rst_n     (rst_n),
       .choice_i  (memory_choice),
@@ -398,15 +412,17 @@ module cha_formal_top
       .b_o       (axi_b)
   );
 
-  // Holders of each line, from the requesters' own states
+  // Holders of each line, from the requesters' own states. A region that is gone holds
+  // nothing: the home has taken its lines back, with poison where they were lost.
   logic [NUM_LINES-1:0][NUM_PORTS-1:0] holds;
   logic [NUM_LINES-1:0][NUM_PORTS-1:0] holds_exclusive;
 
   always_comb begin
     for (int l = 0; l < NUM_LINES; l++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        holds[l][p] = line_state[p][l] != LINE_INVALID;
-        holds_exclusive[l][p] = line_state[p][l] inside {LINE_EXCLUSIVE, LINE_DIRTY};
+        holds[l][p] = line_state[p][l] != LINE_INVALID && !port_gone[p];
+        holds_exclusive[l][p] = line_state[p][l] inside {LINE_EXCLUSIVE, LINE_DIRTY}
+                                && !port_gone[p];
       end
     end
   end
@@ -424,9 +440,41 @@ module cha_formal_top
     return others == '0;
   endfunction
 
+  // Cycles each line with open requests has waited since its last answer
+  logic [NUM_PORTS-1:0][NUM_LINES-1:0] line_open_q;
+  logic [NUM_LINES-1:0][AGE_W-1:0] line_wait_q;
+  logic [NUM_LINES-1:0] line_waiting;
+  logic [NUM_LINES-1:0] line_answered;
+
+  always_comb begin
+    line_waiting  = '0;
+    line_answered = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (line_open[p][l] && !port_gone[p]) line_waiting[l] = 1'b1;
+        if (line_open_q[p][l] && !line_open[p][l]) line_answered[l] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open_q <= '0;
+      line_wait_q <= '0;
+    end else begin
+      line_open_q <= line_open;
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (!line_waiting[l] || line_answered[l]) line_wait_q[l] <= '0;
+        else if (line_wait_q[l] != '1) line_wait_q[l] <= line_wait_q[l] + 1'b1;
+      end
+    end
+  end
+
   logic [NUM_LINES-1:0] owner_ok;
   logic [NUM_LINES-1:0] inclusion_ok;
   logic response_ok;
+  logic response_prompt;
+  int unsigned longest_wait;
   logic quiesce_live;
   logic quiesce_clean;
 
@@ -435,21 +483,33 @@ module cha_formal_top
       owner_ok[l] = one_owner(holds[l], holds_exclusive[l]);
       inclusion_ok[l] = 1'b1;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (line_grant[p][l] && !grant_alone(holds[l], p)) inclusion_ok[l] = 1'b0;
+        if (line_grant[p][l] && !port_gone[p] && !grant_alone(holds[l], p)) inclusion_ok[l] = 1'b0;
       end
     end
-    response_ok = wrong_answer == '0;
+    response_ok  = (wrong_answer & ~port_gone) == '0;
+    longest_wait = 0;
+    for (int l = 0; l < NUM_LINES; l++)
+    if (int'(line_wait_q[l]) > longest_wait) longest_wait = line_wait_q[l];
+    response_prompt = longest_wait < RESPONSE_BOUND;
     quiesce_live = !quiesce_sent_q || irq || int'(quiesce_age_q) < QUIESCE_BOUND;
     quiesce_clean = !irq || (agent_idle[QUIESCE_REGION]
                              && line_state[QUIESCE_REGION] == {NUM_LINES{LINE_INVALID}});
   end
 
-  // Reach: a region owns line 0, and the host later gets it
+  // Reach: a region owns a line and the host later gets it, and a quiesce meets traffic
   logic region_owned_q;
+  logic quiesce_loaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) region_owned_q <= 1'b0;
-    else if (holds[0][0] || holds[0][1]) region_owned_q <= 1'b1;
+    if (!rst_n) begin
+      region_owned_q   <= 1'b0;
+      quiesce_loaded_q <= 1'b0;
+    end else begin
+      if (holds[0][0] || holds[0][1]) region_owned_q <= 1'b1;
+      if (quiesce_access && access_q
+          && (line_open != '0 || line_state[QUIESCE_REGION] != {NUM_LINES{LINE_INVALID}}))
+        quiesce_loaded_q <= 1'b1;
+    end
   end
 
   // Properties
@@ -459,9 +519,16 @@ module cha_formal_top
       c_region_owns : cover (holds[0][0]);
       c_recall_data :
       cover (region_rsp_in_valid[0] && region_rsp_in_ready[0]
-                            && region_rsp_in[0].opcode == RSP_SNP_ACK_DATA);
+             && region_rsp_in[0].opcode == RSP_SNP_ACK_DATA);
       c_host_after_region : cover (line_grant[HOST_PORT][0] && region_owned_q);
       c_quiesce_recall : cover (quiesce_sent_q && holds[0][QUIESCE_REGION]);
+      c_quiesce_loaded : cover (irq && quiesce_loaded_q);
+      c_region_failed :
+      cover (region_state[1] == REGION_FAILED && line_state[1] != {NUM_LINES{LINE_INVALID}});
+      c_poison_grant :
+      cover (host_dat_out_valid && host_dat_out_ready && host_dat_out.poison != '0);
+      c_wait_16 : cover (longest_wait >= 16);
+      c_wait_24 : cover (longest_wait >= 24);
 `endif
 `ifdef CHA_PROVE_ONE_OWNER
       a_one_owner : assert (owner_ok == '1);
@@ -471,6 +538,9 @@ module cha_formal_top
 `endif
 `ifdef CHA_PROVE_ONE_RESPONSE
       a_one_response : assert (response_ok);
+`endif
+`ifdef CHA_PROVE_RESPONSE_BOUND
+      a_response_bound : assert (response_prompt);
 `endif
 `ifdef CHA_PROVE_QUIESCE
       a_quiesce_bound : assert (quiesce_live);

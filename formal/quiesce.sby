@@ -1,22 +1,21 @@
-# Quiesce proof at the formal size
+# Quiesce bound with a request in flight
 #
-# After the same opening, software quiesces region 0 while it owns line 0 dirty, and no
-# other requester sends anything. The command completes in cycle 31, so the depth reaches
-# the deadline of QUIESCE_BOUND (40) cycles: the quiesce-done interrupt must have risen by
-# then, and region 0 must own no line and owe no message. The data beat order of the recall
-# answer is the only choice left, so this is one quiesce of one owned line, not a quiesce
-# under load.
+# Every ready is high and memory answers at once. Region 0 sends one request of its choice
+# in cycles up to 18, and software orders the quiesce of region 0 in a cycle of its choice
+# up to 20. The quiesce-done interrupt must rise within 40 cycles of the command, and region
+# 0 must then hold no line and have no open request.
 
 [options]
 mode bmc
-depth 74
+depth 62
+timeout 900
 multiclock off
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -F cha_formal.f --top cha_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GQUIESCE=1 -GTIMEOUT=4096 -GREQUESTERS=1 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=18 -GQUIESCE_WINDOW=20 -GQUIESCE_BOUND=40 -F cha_formal.f --top cha_formal_top
 prep -top cha_formal_top
 flatten
 memory_map

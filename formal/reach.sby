@@ -1,19 +1,19 @@
-# Reachability of the proof scenarios
+# Reach of the safety depths
 #
-# Cover points in the safety environment: a region owns a line (cycle 29), region 0 is
-# quiesced while it owns a line (33), a recall is answered with data (42), and the host is
-# granted a line a region owned before (54). Each must be reached within the depth below.
+# Cover points in the environment of safety_prompt.sby, with regions that may hang and a
+# 4-cycle timeout. Each must be reached within the depth.
 
 [options]
 mode cover
-depth 56
+depth 46
+timeout 900
 multiclock off
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_COVER -F cha_formal.f --top cha_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_COVER -GPROMPT=1 -GHANG=1 -GQUIESCE=1 -GTIMEOUT=4 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=16 -F cha_formal.f --top cha_formal_top
 prep -top cha_formal_top
 flatten
 memory_map

@@ -1,11 +1,23 @@
 #!/bin/bash
-# Proof runner: run.sh [WORK_DIR]
+# Proof runner: run.sh [WORK_DIR] [ci|deep]
 set -u
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
-work=${1:-$repo/build/sva/formal}
+work=${1:-$repo/build/formal}
+set_name=${2:-ci}
 rtl_dir=${RTL_DIR:-$repo/rtl}
 jobs=${FORMAL_JOBS:-$(nproc)}
+
+case "$set_name" in
+  ci) proof_dir=$repo/formal ;;
+  deep) proof_dir=$repo/formal/deep ;;
+  *)
+    echo "formal: unknown proof set $set_name"
+    exit 1
+    ;;
+esac
+
+work=$work/$set_name
 mkdir -p "$work"
 
 # Build the file list: the product list, then the environment
@@ -17,13 +29,15 @@ mkdir -p "$work"
 } > "$work/cha_formal.f"
 
 # Run one proof in the work folder, so nothing is written into formal/. Only a pass counts:
-# a failed, undecided or crashed proof fails the run.
+# a failed, undecided, timed-out or crashed proof fails the run. Each proof sets its own time
+# limit in its options, and the hard limit here ends a proof that overruns it.
 run_proof() {
-  local name=$1 start code result
-  cp "$repo/formal/$name.sby" "$work/$name.sby"
-  echo "formal: $name running"
+  local name=$1 start code result limit
+  cp "$proof_dir/$name.sby" "$work/$name.sby"
+  limit=$(sed -n 's/^timeout \([0-9]*\)/\1/p' "$work/$name.sby")
+  echo "formal: $name running, limit ${limit:-none} s"
   start=$(date +%s)
-  (cd "$work" && sby -f "$name.sby" > "$name.log" 2>&1)
+  (cd "$work" && timeout $((${limit:-86400} + 120)) sby -f "$name.sby" > "$name.log" 2>&1)
   code=$?
   result=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$work/$name.log" | tail -n 1)
   echo "formal: $name ${result:-NO RESULT} in $(($(date +%s) - start)) s (sby exit $code)"
@@ -31,20 +45,24 @@ run_proof() {
     echo pass > "$work/$name.verdict"
   else
     echo fail > "$work/$name.verdict"
-    grep -E "Assert failed|failed assertion|Unreached cover|ERROR|timeout" "$work/$name.log" \
+    grep -E "Assert failed|failed assertion|Unreached cover|ERROR|timeout|TIMEOUT" "$work/$name.log" \
       | head -n 5
   fi
 }
 export -f run_proof
-export repo work
+export proof_dir work
 
 rm -f "$work"/*.verdict
-for sby_file in "$repo"/formal/*.sby; do
-  basename "$sby_file" .sby
-done | xargs -P "$jobs" -I {} bash -c 'run_proof {}'
+proofs=$(ls "$proof_dir"/*.sby 2> /dev/null | xargs -r -n 1 basename | sed 's/\.sby$//')
+total=$(echo "$proofs" | grep -c .)
+if [ "$total" -eq 0 ]; then
+  echo "formal: no proofs in $proof_dir"
+  exit 1
+fi
+echo "formal: $total proofs of set $set_name on $jobs jobs"
+echo "$proofs" | xargs -P "$jobs" -I {} bash -c 'run_proof {}'
 
 # Every proof must have passed
-total=$(ls "$repo"/formal/*.sby | wc -l)
 passed=$(cat "$work"/*.verdict 2> /dev/null | grep -c '^pass$')
 failed=$((total - passed))
 echo "$passed passed, $failed failed"

@@ -1,19 +1,15 @@
-# Safety proofs at the formal size
+# Safety with free requesters
 #
-# Bounded model check of cha_formal_top from reset, to the depth below in cycles. Cycles 0
-# to 29 are a fixed opening: reset, the filter clear, software opens window 0 of both regions
-# and enables them, the host reads line 1 unique and writes it, and region 0 reads line 0
-# for ownership and writes it. In cycles 30 to 35 each requester may then send one request
-# of its choice (line, and an opcode legal for its state), and stores and data beat order
-# stay free to the end. Neighbours are prompt: every message is taken at once and memory
-# answers at once. The earliest handover of an owned line to the host falls in cycle 54
-# (reach.sby), inside the depth. Checked every cycle: at most one owner per line, no grant
-# or write-partial data request while another requester holds the line, and every answer
-# fits exactly one open request of the requester that receives it.
+# Bounded model check from reset. After the setup, each requester may send in every cycle
+# any request legal for its own line states within its credits, every ready of the
+# requesters and of memory is free, each region may stop answering for good with a 4-cycle
+# timeout, and software may quiesce region 0. Checked every cycle: one owner per line,
+# inclusion, and exactly one answer per request.
 
 [options]
 mode bmc
-depth 56
+depth 24
+timeout 900
 multiclock off
 
 [engines]
