@@ -15,7 +15,7 @@ RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
-.PHONY: all lint test vl-build elab synth sim unit model formal mutants filelists clean
+.PHONY: all lint test vl-build elab synth sim unit model formal formal-deep mutants filelists clean
 
 all: lint test elab
 
@@ -80,7 +80,10 @@ model:
 	@bash $(REPO)/model/run.sh $(BUILD)/model
 
 formal: filelists
-	@bash $(REPO)/formal/run.sh $(BUILD)/formal
+	@bash $(REPO)/formal/run.sh $(BUILD)/formal ci
+
+formal-deep: filelists
+	@bash $(REPO)/formal/run.sh $(BUILD)/formal deep
 
 mutants: filelists
 	@bash $(REPO)/dv/mutants/run.sh $(BUILD)/mutants
