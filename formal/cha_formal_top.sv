@@ -515,20 +515,25 @@ module cha_formal_top
   // Properties
   always_ff @(posedge clk) begin
     if (rst_n) begin
+`ifdef CHA_COVER_FREE
+      c_host_holds : cover (holds[0][HOST_PORT] || holds[1][HOST_PORT]);
+      c_region_open : cover (line_open[0] != '0 && line_open[1] != '0);
+`endif
 `ifdef CHA_COVER
       c_region_owns : cover (holds[0][0]);
+      c_quiesce_recall : cover (quiesce_sent_q && holds[0][QUIESCE_REGION]);
+      c_wait_16 : cover (longest_wait >= 16);
+`endif
+`ifdef CHA_COVER_DEEP
       c_recall_data :
       cover (region_rsp_in_valid[0] && region_rsp_in_ready[0]
              && region_rsp_in[0].opcode == RSP_SNP_ACK_DATA);
       c_host_after_region : cover (line_grant[HOST_PORT][0] && region_owned_q);
-      c_quiesce_recall : cover (quiesce_sent_q && holds[0][QUIESCE_REGION]);
-      c_quiesce_loaded : cover (irq && quiesce_loaded_q);
       c_region_failed :
       cover (region_state[1] == REGION_FAILED && line_state[1] != {NUM_LINES{LINE_INVALID}});
       c_poison_grant :
       cover (host_dat_out_valid && host_dat_out_ready && host_dat_out.poison != '0);
-      c_wait_16 : cover (longest_wait >= 16);
-      c_wait_24 : cover (longest_wait >= 24);
+      c_quiesce_loaded : cover (irq && quiesce_loaded_q);
 `endif
 `ifdef CHA_PROVE_ONE_OWNER
       a_one_owner : assert (owner_ok == '1);

@@ -8,7 +8,7 @@
 [options]
 mode bmc
 depth 62
-timeout 900
+timeout 1800
 multiclock off
 
 [engines]

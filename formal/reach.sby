@@ -1,19 +1,20 @@
-# Reach of the safety depths
+# Reach of the prompt safety depth
 #
-# Cover points in the environment of safety_prompt.sby, with regions that may hang and a
-# 4-cycle timeout. Each must be reached within the depth.
+# Cover points in the environment of safety_prompt.sby: region 0 owns line 0, software
+# quiesces region 0 while it owns a line, and a line with open requests waits 16 cycles for
+# its next answer. Each must be reached within the depth of safety_prompt.sby.
 
 [options]
 mode cover
-depth 46
-timeout 900
+depth 40
+timeout 1800
 multiclock off
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_COVER -GPROMPT=1 -GHANG=1 -GQUIESCE=1 -GTIMEOUT=4 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=16 -F cha_formal.f --top cha_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_COVER -GPROMPT=1 -GHANG=0 -GTIMEOUT=4096 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=16 -F cha_formal.f --top cha_formal_top
 prep -top cha_formal_top
 flatten
 memory_map

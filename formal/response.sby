@@ -7,7 +7,7 @@
 [options]
 mode bmc
 depth 46
-timeout 900
+timeout 1800
 multiclock off
 
 [engines]

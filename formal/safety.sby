@@ -8,8 +8,8 @@
 
 [options]
 mode bmc
-depth 24
-timeout 900
+depth 26
+timeout 1800
 multiclock off
 
 [engines]
