@@ -13,7 +13,7 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GQUIESCE=1 -GTIMEOUT=4096 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=18 -GQUIESCE_WINDOW=20 -GQUIESCE_BOUND=64 -F cha_formal.f --top cha_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GQUIESCE=1 -GTIMEOUT=4096 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=18 -GQUIESCE_WINDOW=17 -GQUIESCE_BOUND=64 -F cha_formal.f --top cha_formal_top
 prep -top cha_formal_top
 flatten
 memory_map
