@@ -48,12 +48,12 @@ First review
      - In one cycle, a new request and a victim or walk transaction both join the list of one line, and neither sees the other, so the line gets two heads.
      - serious
      - One list insertion per cycle, compared with the insertion of the cycle before. Victims no longer join line lists.
-     - ``case_model_same_line_back_to_back`` (fails, in the known-issues list); one-owner property of ``make formal`` (bounded, depth 56)
+     - ``case_model_same_line_back_to_back`` (fails, in the known-issues list); one-owner property of ``make formal`` (bounded, see the test plan)
    * - R5
      - A lookup one cycle behind a decision that moved line V to the victim buffer finds V neither in the row nor in the buffer, allocates it again and grants a second owner.
      - serious
      - The decision stage forwards the victim it made together with the row, and a match counts as a victim-buffer hit.
-     - ``case_model_victim_forward``; one-owner and inclusion properties of ``make formal`` (bounded, depth 56)
+     - ``case_model_victim_forward``. The formal proofs do not cover it, because two lines in a 2-way set make no victim.
    * - R6
      - A region is isolated while another requester's recall to it is still queued or in flight, so the recall is never answered or its dirty data is lost.
      - serious
@@ -68,7 +68,7 @@ First review
      - Requests still in a region's ingress FIFO were thrown away at isolation and never answered.
      - serious
      - The FIFO keeps draining during a quiesce while credits are withheld.
-     - ``case_quiesce_full_fifo``; ``make formal`` proves no extra or mismatched answer (bounded, depth 56)
+     - ``case_quiesce_full_fifo``; ``make formal`` checks that no answer is extra or mismatched (bounded, see the test plan)
    * - R9
      - The victim bound of one recall was wrong: a victim waited behind every request on its line, and an allocation could wait through several slot turnovers.
      - serious

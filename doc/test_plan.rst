@@ -13,8 +13,9 @@ top, and are meant to run in every top-level test.
 ``make test`` runs the regression list ``dv/tests/tests.list``: directed cases
 from ``dv/tests/cases/`` (a case ``NAME`` runs as ``case_NAME``) and random and
 measurement tests on fixed seeds. Each test prints its progress and ends with
-one verdict line. ``make formal`` runs the proofs and ``make model`` the protocol
-models, which are outside CI.
+one verdict line. ``make formal`` runs the proofs of continuous integration, and
+``make formal-deep`` and ``make model`` run the longer proofs and the protocol
+models outside it.
 
 The status column says "planned" for a test that is not yet in the regression
 list, and "listed" for one that is. A listed test that fails is also in the
@@ -378,24 +379,136 @@ Second review cases
 Formal properties
 -----------------
 
-``make formal`` proves these at two regions, four trackers, a 4-set by 2-way
-filter and two line addresses. Each also runs as a bound assertion in every
-simulation.
+``make formal`` checks the proof properties with SymbiYosys at the formal size:
+two regions, four trackers (one of them the victim tracker), a 4-set by 2-way
+filter and two line addresses. Both lines fall in one set, so the filter never
+makes a victim at this size, and the victim races are left to the directed cases.
+
+The environment in ``formal/`` drives every port of ``cha_top``. Each requester is
+a model that keeps its own state of both lines and sends only requests that are
+legal for that state: the host with MESI rules, a region within its credits and
+with its current epoch, and at most one open request per line and requester. A
+store turns an exclusive line dirty. Snoops and recalls are answered as the
+interface specification requires, with the data of a dirty line in either beat
+order. Software opens window 0 of both regions over every line and enables them,
+so region 0 is active from cycle 6 after reset and region 1 from cycle 12. It
+then writes the region timeout and the interrupt enables, and the setup ends in
+cycle 16. Each proof fixes the remaining choices:
+
+* the readies of the requesters and of memory are free in every cycle, or always
+  high with memory answering at once (prompt neighbours);
+* a region may stop answering at any cycle, for good, with a 4-cycle timeout;
+* software may quiesce region 0 once;
+* requests may be limited to one per requester, sent by a given cycle.
+
+A line is held by a requester as the requester's own state says. A region that is
+failed, or isolated after it was enabled, holds nothing, because the home has
+taken its lines back (with poison where they were lost), and its answers are no
+longer checked. The region state from region control is the only signal that the
+environment reads inside the design.
+
+The properties are stated at the ports:
+
+* One owner per line: a requester that holds a line exclusive or dirty is its only
+  holder.
+* Inclusion: the home grants a line, or sends a write-partial its data request,
+  only while no other requester holds the line, so every held line was tracked
+  and recalled or snooped first.
+* Exactly one answer: every completion and data beat fits an open request of the
+  requester that receives it, with the opcode and grant that request allows, so
+  no request gets a second answer and no answer comes without a request. Every
+  snoop and recall names one of the two lines with the opcode of its port.
+* Response bound: with prompt neighbours, a line that has open requests gets its
+  next answer within 28 cycles of the previous answer on that line or of its
+  first request.
+* Quiesce bound: the quiesce-done interrupt rises within 40 cycles of the command,
+  and the region then holds no line and has no open request.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 16 44 24 16
+
+   * - Proof
+     - Environment
+     - Checked in every cycle
+     - Depth (cycles after reset)
+   * - ``safety``
+     - free requesters, free readies, regions may hang, quiesce at any cycle
+     - one owner, inclusion, exactly one answer
+     - 23
+   * - ``safety_prompt``
+     - prompt neighbours, one request per requester by cycle 16, quiesce at any cycle
+     - one owner, inclusion, exactly one answer
+     - 29
+   * - ``response``
+     - prompt neighbours, one request per requester by cycle 16
+     - response bound
+     - 43
+   * - ``quiesce``
+     - prompt neighbours, one request from region 0 by cycle 18, quiesce written in cycle 17 or 18
+     - quiesce bound
+     - 59
+   * - ``reach_free``, ``reach``
+     - as ``safety`` and ``safety_prompt``
+     - cover points
+     - 23 and 29
+
+Every proof is a bounded model check from reset, so nothing is proved beyond its
+depth, and no proof is unbounded. Induction on the one-owner property fails at a
+depth of 4, because it starts from states that reset cannot reach, so it would
+need invariants on the tracker, filter and snoop engine state that are not
+written. The quiesce proof reaches the deadline of every quiesce it allows. The
+response proof checks every wait that starts by cycle 15, which includes the first
+answer on each line, and the later waits on a line only up to its depth.
+
+The cover points show what the depths reach. With free neighbours, region 0 has
+requests open on both lines in cycle 16 and the host first holds a line in cycle
+23, the last cycle of ``safety``, so that proof checks the first grants only. With
+prompt neighbours, a line has waited 16 cycles for its answer in cycle 22, and
+region 0 owns line 0 and is quiesced while it owns it in cycle 27. A handover of
+an owned line to another requester, a region failure and a quiesce with the host
+and both regions in flight are beyond the depths of continuous integration.
+
+``make formal-deep`` runs longer proofs, which are not part of continuous
+integration: ``safety_prompt_deep`` (as ``safety_prompt``, to cycle 53),
+``safety_hang`` (prompt neighbours with hanging regions and a 4-cycle timeout, to
+cycle 43), ``quiesce_traffic`` (the host and both regions with a request in flight
+and a 64-cycle quiesce bound, to cycle 83) and ``reach_deep`` (a recall answered
+with data, the host granted a line that a region owned, a failed region holding a
+line, poisoned data to the host and a quiesce completed with traffic, to cycle
+53). None of them has been run to completion, so their run times and verdicts are
+not known.
+
+Each property also runs as a concurrent assertion in every top-level simulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
 
    * - Property
-     - Status
-   * - At most one owner per line
-     - proved to depth 56 in ``safety.sby`` (bounded); ``a_one_owner`` in every simulation
-   * - The filter includes every owned line
-     - proved to depth 56 in ``safety.sby`` (bounded); ``a_inclusion`` in every simulation
-   * - Every request gets exactly one answer
-     - proved to depth 56 that no answer is extra or mismatched; that every request is answered is checked only in simulation, at the end of each test
-   * - A quiesce completes within a stated depth
-     - proved in ``quiesce.sby`` for one owned dirty line, a 40-cycle bound at depth 74; ``a_quiesce_bound`` in every simulation
+     - Assertion
+     - Form in simulation
+   * - One owner per line
+     - ``a_one_owner`` (``cha_top_checker``)
+     - holders followed from grants, evicts, snoop answers and writeback completions at the ports
+   * - Inclusion
+     - ``a_inclusion`` (``cha_top_checker``)
+     - as above, checked at each grant
+   * - Exactly one answer
+     - ``a_rsp_requested``, ``a_dat_requested`` and the answer checks (``cha_top_checker``)
+     - every answer fits an open request, and requests left open are reported at the end of the test
+   * - Response bound
+     - ``a_response_bound`` (``cha_proof_checker``)
+     - a line with open requests gets its next answer within 64 cycles of the home's own work, which counts only cycles in which no requester or memory owes the home a message and no transfer that the home offers is stalled
+   * - Quiesce bound
+     - ``a_quiesce_bound``, ``a_quiesce_drained`` (``cha_top_checker``)
+     - the drain limit of the interface specification (6,000 cycles for up to 2,048 lines), and no line held at isolation
+
+The simulation forms differ from the proofs where the testbench differs from the
+proof environment. The testbench neighbours are not prompt, so the response bound
+counts only the home's own cycles, and the tests queue many requests on one line,
+so it is measured per answer on a line. The longest such wait in the regression
+is 46 cycles at the product size and 28 at the formal size.
 
 Protocol model counterexamples
 ------------------------------

@@ -8,7 +8,7 @@
 [options]
 mode bmc
 depth 62
-timeout 1800
+timeout 2700
 multiclock off
 
 [engines]

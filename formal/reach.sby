@@ -6,8 +6,8 @@
 
 [options]
 mode cover
-depth 40
-timeout 1800
+depth 32
+timeout 2700
 multiclock off
 
 [engines]

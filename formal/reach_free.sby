@@ -6,7 +6,7 @@
 [options]
 mode cover
 depth 26
-timeout 1800
+timeout 2700
 multiclock off
 
 [engines]

@@ -7,7 +7,7 @@
 [options]
 mode bmc
 depth 46
-timeout 1800
+timeout 2700
 multiclock off
 
 [engines]

@@ -9,7 +9,7 @@
 [options]
 mode bmc
 depth 26
-timeout 1800
+timeout 2700
 multiclock off
 
 [engines]

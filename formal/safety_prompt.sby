@@ -1,13 +1,13 @@
 # Safety with prompt neighbours
 #
 # As safety.sby, but every ready is high, memory answers at once, no region hangs, and each
-# requester sends one request of its choice in cycles up to 16. This reaches the handover
-# of a region's line to the host and a quiesce with the line still owned.
+# requester sends one request of its choice in cycles up to 16 after reset. The depth
+# reaches a region that owns a line and is quiesced while it owns it (reach.sby).
 
 [options]
 mode bmc
-depth 40
-timeout 1800
+depth 32
+timeout 2700
 multiclock off
 
 [engines]

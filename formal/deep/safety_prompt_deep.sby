@@ -1,7 +1,7 @@
 # Safety with prompt neighbours, deeper
 #
-# As safety_prompt.sby, to a depth that reaches the handover of a region's line to the
-# host.
+# As safety_prompt.sby, deeper, towards the handover of a region's line to another
+# requester.
 
 [options]
 mode bmc
