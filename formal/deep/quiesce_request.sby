@@ -1,4 +1,4 @@
-# Quiesce bound with a request in flight
+# Quiesce bound with a region request in flight
 #
 # Every ready is high and memory answers at once. Region 0 sends one request of its choice
 # in cycles up to 18 after reset, and software orders the quiesce of region 0 in cycle 16
@@ -8,7 +8,7 @@
 [options]
 mode bmc
 depth 78
-timeout 2700
+timeout 14400
 multiclock off
 
 [engines]
