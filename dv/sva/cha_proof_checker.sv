@@ -176,7 +176,8 @@ module cha_proof_checker
   end
 
   // The home works alone in a cycle in which no neighbour owes it a message and none stalls
-  // a transfer the home offers
+  // a transfer the home offers. A line waits only in such cycles in which no request of any
+  // line is answered, because answers to a queue of other requests are progress too.
   logic home_alone;
 
   always_comb begin
@@ -209,7 +210,7 @@ module cha_proof_checker
       oldest_age = 0;
       longest = 0;
     end else begin
-      foreach (line_age[line]) if (home_alone) line_age[line] = line_age[line] + 1;
+      foreach (line_age[line]) if (home_alone && answer == '0) line_age[line] = line_age[line] + 1;
 
       for (int p = 0; p < NUM_PORTS; p++) begin
         cha_line_t line;
