@@ -666,6 +666,7 @@ module cha_tb;
   `include "cha_tb_tests_failure.svh"
   `include "cha_tb_tests_victims.svh"
   `include "cha_tb_cases.svh"
+  `include "cha_tb_tests_coverage.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection, watchdog and verdict
@@ -724,6 +725,10 @@ module cha_tb;
       "stale_flood": test_stale_flood();
       "stale_flood_mixed": test_stale_flood_mixed();
       "fail_read_own_at_port": test_fail_read_own_at_port();
+      "dbuf_bank_share": test_dbuf_bank_share();
+      "register_decode": test_register_decode();
+      "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
+      "error_answers": test_error_answers();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));
