@@ -505,7 +505,7 @@ The properties are stated at the ports:
      - cover points
      - 23 and 29
 
-Every proof passes in ``make formal``, which took 8 minutes on a shared 8-core
+Every proof passes in ``make formal``, which took 9 minutes on a shared 8-core
 machine with ``FORMAL_JOBS=6``. The run times of each proof were:
 
 .. list-table::
@@ -516,23 +516,23 @@ machine with ``FORMAL_JOBS=6``. The run times of each proof were:
      - Solver time
      - Start to verdict
    * - ``safety``
-     - 146 s
-     - 240 s
+     - 130 s
+     - 321 s
    * - ``safety_prompt``
-     - 386 s
-     - 491 s
+     - 357 s
+     - 561 s
    * - ``response``
-     - 267 s
-     - 360 s
+     - 260 s
+     - 462 s
    * - ``quiesce_idle``
-     - 78 s
-     - 139 s
+     - 70 s
+     - 219 s
    * - ``reach``
-     - 125 s
-     - 217 s
+     - 105 s
+     - 282 s
    * - ``reach_free``
-     - 66 s
-     - 125 s
+     - 56 s
+     - 190 s
 
 Every proof is a bounded model check from reset, so nothing is proved beyond its
 depth, and no proof is unbounded. Induction on the one-owner property fails at a
