@@ -29,34 +29,37 @@ file_list() {
 
 # Plant one fault in a copy of rtl/ and prove the copy equal to rtl/
 prove() {
-  local id=$1 dir=$work/$1 row file old new start result
+  local id=$1 dir=$work/$1 row file line old new start result
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table" | head -n 1)
   if [ -z "$row" ] || [ ! -f "$proofs/$id.eqy" ]; then
     echo "prove: $id has no table row or no proof file"
     return 1
   fi
   file=$(cut -f 2 <<< "$row")
+  line=$(cut -f 3 <<< "$row")
   old=$(cut -f 4 <<< "$row")
   new=$(cut -f 5 <<< "$row")
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$repo/rtl" "$dir/rtl"
 
-  # The fault's text must be in its file exactly once, wherever edits have moved it
-  if ! OLD_TEXT=$old NEW_TEXT=$new python3 - "$dir/$file" << 'EOF'; then
+  # Find the fault's text in its file, wherever edits have moved it; where it stands more
+  # than once, take the place nearest the recorded line, as the mutant runner does
+  if ! OLD_TEXT=$old NEW_TEXT=$new python3 - "$dir/$file" "$line" << 'EOF'; then
 import os
 import sys
 path = sys.argv[1]
 with open(path) as handle:
     lines = handle.read().split("\n")
 hits = [number for number, text in enumerate(lines) if text == os.environ["OLD_TEXT"]]
-if len(hits) != 1:
+if not hits:
     sys.exit(1)
-lines[hits[0]] = os.environ["NEW_TEXT"]
+place = min(hits, key=lambda number: abs(number + 1 - int(sys.argv[2])))
+lines[place] = os.environ["NEW_TEXT"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
 EOF
-    echo "prove: $id line not found once in $file"
+    echo "prove: $id line not found in $file"
     return 1
   fi
 
