@@ -10,6 +10,13 @@ the plan added six cases. Their fixes are rules in the interface specification
 (or, for the victim buffer size, in the shared sizes), and the listed test shows
 whether the design keeps each rule.
 
+A code review of the RTL and the testbench, after every unit ran at the top
+level, added the cases under Code review. Two of its fixes changed the
+architecture (the quiesce hand-off and the loaded drain), and a reviewer who had
+not written them read the requirements and the changed parts of the
+microarchitecture and worked cases through them. Those findings are under
+Review of the quiesce hand-off and the loaded drain.
+
 The last column names the test or run that shows the case. A name without a
 mark is in the regression list. A name marked "planned" is in the test plan but
 not yet in the regression list, so the case has not been run. The pipeline
@@ -182,3 +189,144 @@ The protocol models found two further cases that neither review had listed.
      - serious
      - The read-own's line is handed to the walk, which queues a recall transaction behind it once a tracker frees. The requests waiting on the line recall it themselves and end meanwhile, so a tracker always frees.
      - ``case_model_quiesce_read_own_waiters``
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - A quiescing region spends its held credits one at a time on read-owns to sets the walk has passed. Each started another full pass of 512 sets, so 8 credits could add 8 passes (9,179 cycles for 2,048 lines).
+     - serious
+     - A read-own that decides after the region joined the walk hands its line to the walk, which queues a walk recall behind it in the line's list. Isolation waits for those recalls, and the extra passes are removed.
+     - ``quiesce_read_own_behind_walk`` (4,151 cycles), ``case_quiesce_read_own_late`` (both sizes), ``quiesce_credit_behind_walk``, ``case_model_quiesce_read_own``, ``case_model_quiesce_read_own_waiters``; assertions ``a_own_handoff``, ``a_handoff_room``, ``a_done_after_handoffs``
+   * - C2
+     - The drain target was measured with the other regions idle only, although the reconfiguration use case drains one region while the others run.
+     - serious
+     - The loaded workload is fixed in the test plan as the mixed random region mix at full credit rate, and the drain and the throughput are measured in one run, dirty and clean. The write bandwidth a loaded dirty drain needs is stated in the interface specification.
+     - ``drain_loaded_clean`` (seeds 1 to 3, both targets met), ``drain_loaded`` (dirty, drain missed, known issue), ``drain_loaded_stress``
+   * - C3
+     - A region's read-own data waits at its port with ready low when the region times out. The line was written poisoned although the region never held it.
+     - serious
+     - The response unit reports by slot each data beat a region port accepted. A read-own whose region took no beat only has its ownership cleared, without poison.
+     - ``fail_read_own_at_port``, ``case_fail_with_data_at_port``; assertion ``data_sent_reported``
+   * - C4
+     - Error data sent to a region carries the slot of a tracker that ended when the error was queued. A later read-own of the region reuses that tracker, so the error beats were reported as its data, and a failure then poisoned the line although the read-own's data never left the home.
+     - serious
+     - Error data is left out of the beats reported as taken.
+     - ``fail_after_error_data`` (fails without the fix)
+   * - C5
+     - A second error on one ingress port before the first was logged was lost, because the ingress kept one pending record per port. Errors on several ports, from memory and from timeouts in one cycle waited behind one record a cycle.
+     - serious
+     - One record lane per port and channel, per unit and per region timeout. The log stores every lane in one cycle in lane order and counts what does not fit as overflow. No record waits and no port stalls.
+     - ``errors_back_to_back``, ``errlog_records``, ``errlog_overflow``, ``quiesce_software``, ``unit:cha_ingress_tb``, ``unit:cha_regs_tb``; reference log in ``cha_regs_checker``
+   * - C6
+     - A region that floods stale messages on its request, response and data channels was undercounted, because a drop counter owed at most 15 pulses and drained one a cycle.
+     - serious
+     - The region port reports 0 to 3 drops a cycle, and the register adds them, saturating at 32 bits.
+     - ``stale_flood`` (1,000 counted exactly), ``stale_flood_mixed``, ``unit:cha_ingress_tb``; assertions ``a_stale_count``, ``a_isolated_count``
+   * - C7
+     - RRESP and RPOISON records carried port 0 and the ARID as transaction ID, and BRESP records port 0 and ID 0. The snoop engine logged an unexpected answer with address 0.
+     - minor
+     - Memory records take the requester's port and transaction ID, the writeback buffer keeps them for each issued write, and the snoop engine keeps the line of each tracker's last snoop.
+     - ``mem_error_records``, ``unit:cha_mem_if_tb``, ``unit:cha_snoop_engine_tb``; assertions ``a_alloc_follows``, ``a_error_record``
+   * - C8
+     - Two regions timing out in the same cycle wrote one timeout record, naming the higher region.
+     - minor
+     - One timeout lane per region.
+     - ``two_region_timeout``, ``unit:cha_regs_tb``
+   * - C9
+     - A ``CMD`` write with both quiesce and enable set pulsed both commands in one cycle, with no stated outcome.
+     - minor
+     - The write is refused with PSLVERR and has no effect.
+     - ``regs_access``, ``unit:cha_regs_tb``
+   * - C10
+     - Two faults planted in the tracker were caught by no test: a second memory write for one entry while its first is outstanding, and the clean-up evict of a failed region starting while its write is outstanding.
+     - serious
+     - Assertions ``write_one_outstanding`` and ``evict_after_write`` in the tracker checker, and a case that reaches both situations. Each fault, planted in a copy of the RTL, fails the case on its assertion.
+     - ``case_fail_with_write_outstanding``, ``case_timeout_during_writeback``
+   * - C11
+     - The merge of a write into an unissued writeback buffer entry was reached only by the memory interface's unit testbench.
+     - minor
+     - None needed in the design. A top-level test holds AW back while partial writes and a write to a poisoned line meet on one line.
+     - ``wb_merge`` (product and formal size)
+   * - C12
+     - Port vectors of five entries, a 40-entry payload, 24 victim slots and a five-entry FIFO were indexed by wider numbers, so the netlist depended on an undefined value (SV-276 warnings in ``make elab``).
+     - minor
+     - The vectors are sized to the index range, or read by an AND-OR select.
+     - ``make elab`` (no SV-276)
+   * - C13
+     - The tracker's top module held about 730 lines of logic, the top-level testbench held 30 tests in one 2,800-line module, and the one-hot selection beside each ingress arbiter stood three times.
+     - minor
+     - The tracker is split into allocation, lookup, victim search and end modules, the tests into files by feature, and the selection is one shared module (``cha_onehot_mux``).
+     - ``unit:cha_tracker_tb`` (the same figures before and after), both regression lists
+   * - C14
+     - Under stalls on every channel, a region's evict completion waited at its port while its tracker, already freed, answered a host clean-unique, and the top checker fired because the completion left with that tracker number.
+     - none in the design (a checker fault)
+     - The specification states that a completion without a grant and an error answer end their transaction once queued, so their tracker number may already serve another request. The checker now holds only answers that keep their tracker.
+     - ``case_evict_completion_behind_reuse``, ``mixed_random_stalls``
+   * - C15
+     - Loaded clean drain: the walk's set reads and spawns were each held to every second slot by separate arbiters, and the walk filled every gap in the others' lookups. It took 0.58 of the slots, and the other regions kept 59.4% to 60.4% (seeds 2 and 3 failed).
+     - serious
+     - The walk counts set reads and spawns together and, while another source has offered a lookup within the last 8 cycles, starts at most one every second cycle.
+     - ``drain_loaded_clean`` seeds 1 to 3 (5,153 to 5,160 cycles, 71.1% to 72.3% kept)
+
+Review of the quiesce hand-off and the loaded drain
+---------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - The loaded drain with region 0's 2,048 lines clean met its time but the others kept 59.8% and 59.4% on seeds 2 and 3, with W only 40% busy, so write bandwidth was not what held them back. No test covered a loaded clean drain.
+     - serious
+     - A loaded clean drain test, and the walk pacing of C15.
+     - ``drain_loaded_clean`` seeds 1 to 3 (run)
+   * - V2
+     - The dirty loaded drain's write bandwidth bound (6,483 cycles) explains only about 480 of the 3,337 cycles over the target. The rest comes from this design, and the others' write rate in the bound is this design's own unloaded rate.
+     - minor
+     - The known-issues line gives the bound and the design's own excess separately.
+     - ``drain_loaded`` seeds 1 to 3 (run), arithmetic
+   * - V3
+     - The README still described the extra walk passes and the old loaded drain figures.
+     - minor
+     - README updated.
+     - reading
+   * - V4
+     - The specification said that a request queued behind a late read-own recalls the line first. A run showed the walk's recall transaction going first and the host's request then reading memory.
+     - minor
+     - The specification states that either may go first, with exactly one recall either way.
+     - a directed run with the host queued behind the read-own
+   * - V5
+     - ``drain_loaded`` is marked known-issue as a whole, so its throughput check no longer gates continuous integration.
+     - minor
+     - None in the test. ``drain_loaded_clean`` and ``drain_loaded_stress`` check the throughput target in every run, and the known-issues list says so.
+     - reading
+
+The reviewer also worked these cases and found that they hold: a read-own cannot
+decide in the join cycle, because the join waits until no tracker holds a request
+of the region; requests on the wire, in the ingress FIFO or in stage ``c2`` at the
+quiesce command drain before the join, and one arriving in the join cycle is
+handed off; the hand-off FIFO cannot overflow for a region that keeps its
+credits, because the ingress returns no credit while the region quiesces; a
+read-own parked on a victim slot holds off the join; a re-enable cannot happen
+while a hand-off transaction is in flight; the recall follows the region's
+acknowledge; a write-partial and then a read-own of one line after the join; two
+regions quiescing at once with late read-owns; 16 hand-offs queued with a walk
+limit of 1; a failure with 8 hand-offs queued or with a hand-off recall held; and
+a reset while a late read-own's acknowledge is held. Each was run as a directed
+case or shown from the code, and 16 existing quiesce and failure tests passed on
+the changed design.

@@ -214,7 +214,7 @@ Features
    * - Back-to-back lookups of one set
      - ``case_model_victim_forward``, ``case_model_same_line_back_to_back``
      - same-set lookups in consecutive cycles, with a victim from the first; same-line requests in consecutive cycles
-     - listed (``case_model_same_line_back_to_back`` is a known issue)
+     - listed
    * -
      - ``victim_back_to_back``
      - a read-own of each way of a full set in turn, 0 to 2 cycles behind the allocation that makes a victim, so that at least one round reads the victim itself
@@ -621,7 +621,7 @@ product size they run the same stimulus, which may not reach the race.
      - listed
    * - Two requests to one line in consecutive cycles both miss the CAM and the line gets two heads
      - ``case_model_same_line_back_to_back``
-     - listed, known issue
+     - listed
    * - A lookup one cycle behind the decision that made its line a victim misses both the row and the victim buffer
      - ``case_model_victim_forward``
      - listed
