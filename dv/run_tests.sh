@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Run the regression lists: one line a test, "name seed [known-issue]"; unit:NAME runs a unit testbench
+# Run the regression lists: one line a test, "name seed [known-issue|simulator-only]"; unit:NAME
+# runs a unit testbench. A simulator-only test is not run in the Verilator build.
 set -u
 lists=("$@")
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -23,6 +24,11 @@ run_one() {
   esac
   local command=(make -s -C "$repo" $target SEED="$seed" SIM_OPTS="$size_opts")
   if [ -n "$sim_binary" ]; then
+    if [ "$known" = simulator-only ]; then
+      echo "SKIP $name $seed $known" > "$results/${name}_${seed}.verdict"
+      echo "SKIP  $name seed $seed (simulator only, see the test list)"
+      return
+    fi
     command=("$sim_binary" +test="$name" +seed="$seed" +case_dir="$repo/dv/tests/cases")
   fi
   if timeout 1200 "${command[@]}" > "$log" 2>&1 \
@@ -31,7 +37,7 @@ run_one() {
     echo "PASS  $name seed $seed"
   else
     echo "FAIL $name $seed $known" > "$results/${name}_${seed}.verdict"
-    echo "FAIL  $name seed $seed${known:+ (known issue)}: see $log"
+    echo "FAIL  $name seed $seed${known:+ ($known)}: see $log"
     grep -m 5 -E "FAILED|Error|error" "$log" | sed 's/^/      /'
   fi
 }
@@ -44,8 +50,9 @@ echo "Running $total tests on $jobs jobs"
 echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${2:-}"'
 
 passed=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^PASS")
-failed=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^FAIL .* [0-9]* $")
+failed=$(cat "$results"/*.verdict 2>/dev/null | grep "^FAIL" | grep -vc " known-issue$")
 known=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^FAIL .* known-issue$")
+skipped=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^SKIP")
 ran=$(ls "$results"/*.verdict 2>/dev/null | wc -l)
 if [ "$ran" -ne "$total" ]; then
   echo "error: $total tests listed but $ran verdicts written"
@@ -56,5 +63,9 @@ if [ "$total" -eq 0 ]; then
   failed=1
 fi
 echo "known issues: $known listed tests failed as recorded in the known-issues list"
-echo "$passed passed, $failed failed"
+if [ "$skipped" -gt 0 ]; then
+  echo "$passed passed, $failed failed, $skipped skipped"
+else
+  echo "$passed passed, $failed failed"
+fi
 [ "$failed" -eq 0 ]
