@@ -670,7 +670,7 @@ tracker, and one for every tracker from a region that waits for nothing),
 ``dbuf_bank_share`` (requester data and memory data competing for the data buffer
 banks, with the longest run of ``axi_r_ready_o`` low checked against 8 cycles).
 
-.. list-table:: Coverage of the 95 tests of ``dv/tests/tests.list`` that passed in Verilator
+.. list-table:: Coverage of the Verilator run of ``dv/tests/tests.list`` (``make coverage``)
    :header-rows: 1
    :widths: 22 26 26
 
@@ -690,8 +690,8 @@ banks, with the longest run of ``axi_r_ready_o`` low checked against 8 cycles).
      - 94 of 94 (100%)
      - 114 of 114 (100%)
    * - ``region_ctrl``
-     - 255 of 257 (99.2%)
-     - 91 of 94 (96.8%)
+     - 263 of 263 (100%)
+     - 95 of 98 (96.9%)
    * - ``snoop_engine``
      - 68 of 68 (100%)
      - 28 of 30 (93.3%)
@@ -705,12 +705,14 @@ banks, with the longest run of ``axi_r_ready_o`` low checked against 8 cycles).
      - 191 of 191 (100%)
      - 160 of 164 (97.6%)
    * - Overall
-     - 1,017 of 1,021 (99.6%)
-     - 629 of 642 (98.0%)
+     - 1,025 of 1,027 (99.8%)
+     - 633 of 646 (98.0%)
 
-``drain_loaded`` (a known issue) and ``drain_loaded_clean`` failed in Verilator
-and left no data, so ``make coverage`` itself fails, and the figures above come
-from ``dv/coverage/report.py`` run on the merged data of the other 95 tests.
+The figures come from the Verilator run of every listed test except
+``drain_loaded`` (a known issue, which leaves no data) and ``rand_overflow``,
+which is marked simulator-only in the list because the unoptimized Verilator
+build takes over 15 minutes a seed for it. 84 of the 85 cover point bins are hit.
+
 The holes left are written to ``build/coverage/report.txt``. Three of them are
 ``if`` arms of the ingress request check that run but are not counted: each is a
 ``return`` inside a function, and the counts of the ``else`` arms below them
