@@ -1053,7 +1053,10 @@ a write into a buffered line, and therefore memory) applies one rule to each
 poisoned clears the bit only if it writes all eight bytes of the word, and
 otherwise leaves it as it was. Memory data fills only bytes that no requester,
 snoop or recall data has written, and brings its RPOISON bit into every word it
-fills. A testbench memory model must keep poison per word with the same rule,
+fills. This holds also when memory data and requester, snoop or recall data for
+one line and beat reach the home in the same cycle (for example a recall
+answered with the same latency as the memory read): the line ends as if the
+other data had arrived first. A testbench memory model must keep poison per word with the same rule,
 applied with WSTRB and WPOISON.
 
 Data from a requester may be poisoned. It is kept and passed on under the same
@@ -1678,6 +1681,23 @@ cycle, so both figures can hold together only while ``w`` is at most 0.528 beats
 per cycle. With more write traffic the drain cannot end before
 ``4096 / (1 - 0.6 w)`` cycles, whatever the order of the writes. ``make test``
 reports ``w`` and this bound from ``drain_loaded`` and ``drain_loaded_stress``.
+
+At the workload that the test plan fixes for ``drain_loaded``, ``w`` is 0.614
+beats a cycle (``make sim TEST=drain_loaded SEED=1``). A drain of 6,000 cycles
+takes 4,096 / 6,000 = 0.683 of the W beats and leaves 0.317 beats a cycle for the
+others, while at 60% of their throughput they write 0.6 x 0.614 = 0.368. The
+bound is then 4,096 / (1 - 0.368) = 6,483 cycles, so both targets cannot hold
+together at this workload. Priority on W for the drain's writebacks does not
+change this. It can only move the others' writes past the end of the drain, and
+at most 128 beats can wait there (the 16 lines of the writeback buffer and the
+48 general trackers' slots), against the 6,000 x (0.683 + 0.368 - 1) = 306 beats
+by which the two demands exceed one W beat a cycle. The design therefore gives
+W no priority for the drain, and the 6,000-cycle target is missed under load
+with this bound as its reason.
+
+The home's own aim is to keep W busy through the drain, so that the drain ends
+near the bound. ``drain_loaded`` reports the fraction of the drain's cycles in
+which W carries a beat. The design aims at 95%.
 
 A drain of clean lines needs neither bandwidth. Under load it is limited by the
 snoop filter's one lookup a cycle instead, which it shares with the running

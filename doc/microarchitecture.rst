@@ -47,7 +47,7 @@ Units
      - AXI5 manager, read queue and hold queue, writeback buffer with merging and poison, issued-write table
    * - Data buffer
      - ``cha_data_buffer``
-     - 64 line slots in two RAM banks by beat, byte-valid and poison state, byte ranking
+     - 64 line slots in four RAMs (by beat and by writer), byte-valid, inbound and poison state, byte ranking
    * - Response unit
      - ``cha_response``
      - Per-port response and data queues toward the requesters
@@ -215,6 +215,156 @@ poison at the memory write. A slot's bytes are ranked: inbound data (snoop, reca
 data) always writes its enabled bytes, memory data writes only bytes not yet
 valid. For poison, a write that is not poisoned clears a 64-bit word's poison bit
 only if it writes all eight bytes of the word, and otherwise the bits are ORed.
+
+Data buffer organization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each beat of a slot is kept in two RAMs, one written only by inbound data from
+the ingress and one written only by memory read data. Each writer therefore has
+its own write port in both beat banks, and memory data never waits for inbound
+data or the reverse. A read takes one slot and beat from both RAMs of that
+beat's bank at the same address. A byte mask in flops, set by inbound writes,
+then selects each byte: the inbound RAM's byte where inbound data has written
+it, and the memory RAM's byte otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - RAM
+     - Size
+     - Written by
+     - Write mask
+   * - inbound, beat 0 and beat 1
+     - 64 x 256 bits each
+     - ingress beats with that beat number
+     - the beat's byte enables
+   * - memory, beat 0 and beat 1
+     - 64 x 256 bits each
+     - R beats with that beat number
+     - the bytes that memory fills (below)
+
+.. list-table:: State in flops, per slot and beat
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - State
+     - Bits
+     - Use
+   * - byte valid
+     - 32
+     - bytes written by either writer, or all bytes after ``trk_dbuf_poison``
+   * - inbound mask
+     - 32
+     - bytes written by inbound data, which select the inbound RAM at a read
+   * - poison
+     - 4
+     - one bit per 64-bit word
+   * - read error
+     - 1 per slot
+     - memory returned an error for the slot's read
+
+The four RAMs hold 65,536 bits in 16 ``fakeregfile_64x64`` macros, against
+32,768 bits in 8 macros with one RAM per beat. The flops add 4,096 bits of
+inbound mask to the 4,096 byte-valid, 512 poison and 64 read-error bits.
+``trk_dbuf_clear`` clears all of a slot's state.
+
+Ingress beats still pass through a two-entry FIFO. In every cycle the head of
+the FIFO is written to the inbound RAM of its beat's bank and the memory beat to
+the memory RAM of its beat's bank. A write is held for one cycle only when a
+reader asks for the same slot and beat in that cycle, because the macros return
+undefined data for a read of the word being written. The hold is rare, because
+a slot is normally read only after its data has arrived.
+
+Memory data fills only the bytes that are neither valid in the slot nor written
+by an inbound write to the same slot and beat in the same cycle, and none of a
+slot poisoned in that cycle. Its poison enters only the words in which it fills
+a byte. The two writes of such a cycle touch disjoint bytes, so the slot ends as
+it would with the inbound write first. This is the rule of the interface
+specification, under Memory errors and poison, for data that arrives in the same
+cycle.
+
+The memory interface reads both beats of a slot, one a cycle, to copy the line
+into the writeback buffer, and every W beat is read from the data buffer once in
+this way. The response unit reads the beats it sends to requesters, one a cycle.
+When both readers ask for the same bank in one cycle, the one that lost the
+bank's previous contest wins, so neither waits more than one cycle per contest.
+Each reader goes on to the other beat in the next cycle, so two readers that
+stream at once fall into opposite banks after one contest and do not meet again
+while both stream. Read data returns one cycle after the read. The byte-valid,
+inbound mask and poison bits are captured in the read cycle, and the bytes are
+chosen after the RAM outputs.
+
+The table gives the accesses per cycle with R at its 90% target and one inbound
+beat a cycle, the most the ingress delivers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Access
+     - Demanded per cycle
+     - Offered per cycle
+   * - memory writes
+     - 0.9 (one per R beat)
+     - one write port per bank in the memory RAMs, never shared
+   * - inbound writes
+     - 1
+     - one write port per bank in the inbound RAMs, never shared
+   * - copy reads for W
+     - up to 1 (one per W beat)
+     - two read ports, one per bank, shared by both readers
+   * - response reads
+     - up to 1 (0.9 for read data at the R target)
+     - the same two read ports
+   * - all reads
+     - up to 2
+     - 2, less one cycle per contest
+
+With one RAM per beat, each bank's one write port took half of both writers'
+beats, 0.95 writes a cycle at these rates, and every cycle in which both writers
+had a beat for the same bank cost one of them a cycle. In the loaded dirty drain
+that cost fell on the inbound stream (below).
+
+Limit of the inbound stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recall data of a drain and the other regions' write data enter the data
+buffer by the ingress's single data stream, one beat a cycle. The counts below
+were taken at the data buffer's ports in ``make sim TEST=drain_loaded SEED=1``
+with one RAM per beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Count
+     - Unloaded (6,500 cycles)
+     - Dirty drain (9,148 cycles)
+   * - inbound beats written
+     - 4,188 (0.64 a cycle)
+     - 8,309 (0.91 a cycle)
+   * - cycles the inbound head waited for a bank
+     - 588
+     - 825
+   * - W beats
+     - 3,774
+     - 7,871 (0.86 a cycle)
+
+The running regions send 1.11 inbound beats for each W beat (4,188 against
+3,774), because a write-partial to a line that the region itself holds dirty
+recalls the line first, so the recall data and the write data both enter and
+memory gets one line. While the inbound stream is full, a drain that takes ``T``
+cycles with the others writing ``o`` W beats in that time satisfies
+``T = 4,096 + 1.11 o``, and W carries a beat in ``(4,096 + o) / T`` of the
+cycles. With the others at their present share of about 0.4 W beats a cycle
+this is about 0.96 and ``T`` about 7,400 cycles, before the cycles at the start
+and end of the drain in which W has nothing to send. The 95% W occupancy is
+therefore expected to be met narrowly. The inbound stream, not the data buffer,
+then sets the drain. A second ingress data stream, one per beat number, would
+raise it to two beats a cycle, and the inbound RAMs already have a write port
+per beat, but the data buffer's port toward the ingress would need a second
+write interface.
 
 Tracker and response unit
 -------------------------
