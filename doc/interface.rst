@@ -1672,28 +1672,48 @@ Write bandwidth of a loaded drain
 
 A drain of 2,048 dirty lines writes 4,096 beats to memory, and each of them also
 enters the home once on the region's data channel. The other regions' own
-writes need the same W beats and inbound data beats. If the others write ``w``
-beats per cycle when no drain runs and keep 60% of their throughput, a drain
-within 6,000 cycles needs ``(4096 + 0.6 w * 6000) / 6000 = 0.683 + 0.6 w`` W
-beats per cycle, and the same rate of inbound region data beats into the data
-buffer. The memory port and the inbound data path each carry one beat per
-cycle, so both figures can hold together only while ``w`` is at most 0.528 beats
-per cycle. With more write traffic the drain cannot end before
-``4096 / (1 - 0.6 w)`` cycles, whatever the order of the writes. ``make test``
-reports ``w`` and this bound from ``drain_loaded`` and ``drain_loaded_stress``.
+writes need W beats and inbound data beats too. Let the others write ``w`` W
+beats per cycle when no drain runs, and send ``k`` inbound data beats for each W
+beat (``k`` exceeds 1 where a line's recall data and write data both enter, as
+for a write-partial to a line the writer holds dirty). If they keep 60% of their
+throughput, a drain within 6,000 cycles needs ``0.683 + 0.6 w`` W beats per cycle
+and ``0.683 + 0.6 k w`` inbound beats per cycle. The memory port and the inbound
+data path each carry one beat per cycle, so the drain cannot end before the
+larger of two bounds, whatever the order of the writes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Limit
+     - Bound (cycles)
+     - Both targets can hold while
+   * - W, one beat a cycle
+     - ``4096 / (1 - 0.6 w)``
+     - ``w`` is at most 0.528
+   * - inbound data, one beat a cycle
+     - ``4096 / (1 - 0.6 k w)``
+     - ``k w`` is at most 0.528
+
+``make test`` reports ``w`` and the W bound from ``drain_loaded`` and
+``drain_loaded_stress``.
 
 At the workload that the test plan fixes for ``drain_loaded``, ``w`` is 0.614
-beats a cycle (``make sim TEST=drain_loaded SEED=1``). A drain of 6,000 cycles
-takes 4,096 / 6,000 = 0.683 of the W beats and leaves 0.317 beats a cycle for the
-others, while at 60% of their throughput they write 0.6 x 0.614 = 0.368. The
-bound is then 4,096 / (1 - 0.368) = 6,483 cycles, so both targets cannot hold
-together at this workload. Priority on W for the drain's writebacks does not
-change this. It can only move the others' writes past the end of the drain, and
-at most 128 beats can wait there (the 16 lines of the writeback buffer and the
-48 general trackers' slots), against the 6,000 x (0.683 + 0.368 - 1) = 306 beats
-by which the two demands exceed one W beat a cycle. The design therefore gives
-W no priority for the drain, and the 6,000-cycle target is missed under load
-with this bound as its reason.
+beats a cycle and ``k`` is 1.11 (``make sim TEST=drain_loaded SEED=1``, ``k``
+counted at the data buffer's inbound port over the unloaded phase). A drain of
+6,000 cycles takes 4,096 / 6,000 = 0.683 of the W beats and leaves 0.317 beats a
+cycle for the others, while at 60% of their throughput they write
+0.6 x 0.614 = 0.368 W beats and send 0.6 x 1.11 x 0.614 = 0.409 inbound beats a
+cycle. The W bound is 4,096 / (1 - 0.368) = 6,483 cycles and the inbound bound
+4,096 / (1 - 0.409) = 6,930 cycles, so both targets cannot hold together at this
+workload, and the inbound bound is the binding one. Priority on W for the
+drain's writebacks does not change this. It can only move the others' writes
+past the end of the drain, and at most 112 beats can wait there (the 16 lines of
+the writeback buffer and the 40 general trackers' slots), against the
+6,000 x (0.683 + 0.368 - 1) = 306 W beats and 552 inbound beats by which the
+demands exceed one beat a cycle. The design therefore gives W no priority for
+the drain, and the 6,000-cycle target is missed under load with the inbound
+bound of 6,930 cycles as its reason.
 
 The home's own aim is to keep W busy through the drain, so that the drain ends
 near the bound. ``drain_loaded`` reports the fraction of the drain's cycles in

@@ -287,11 +287,16 @@ cycle.
 The memory interface reads both beats of a slot, one a cycle, to copy the line
 into the writeback buffer, and every W beat is read from the data buffer once in
 this way. The response unit reads the beats it sends to requesters, one a cycle.
-When both readers ask for the same bank in one cycle, the one that lost the
-bank's previous contest wins, so neither waits more than one cycle per contest.
-Each reader goes on to the other beat in the next cycle, so two readers that
-stream at once fall into opposite banks after one contest and do not meet again
-while both stream. Read data returns one cycle after the read. The byte-valid,
+When both readers ask for the same bank in one cycle, the copy read wins, so
+``dbuf_mem_rd_ready`` is always high and W never waits for a response read. The
+copy reads beat 0 and beat 1 of a line in consecutive cycles and starts the next
+line's beat 0 in the cycle after, so while it streams it holds each bank every
+second cycle. A response read that loses therefore gets the bank in the next
+cycle, and then the two readers are in opposite banks until the response
+reader's next line starts. A response read waits at most one cycle per line.
+Alternating wins would cost the copy a cycle whenever a response line starts in
+its phase after a gap, which keeps the copy near 0.86 reads a cycle with
+response lines spaced by one idle cycle. Read data returns one cycle after the read. The byte-valid,
 inbound mask and poison bits are captured in the read cycle, and the bytes are
 chosen after the RAM outputs.
 
@@ -313,13 +318,13 @@ beat a cycle, the most the ingress delivers.
      - one write port per bank in the inbound RAMs, never shared
    * - copy reads for W
      - up to 1 (one per W beat)
-     - two read ports, one per bank, shared by both readers
+     - two read ports, one per bank, shared by both readers, with the copy first, so 1
    * - response reads
      - up to 1 (0.9 for read data at the R target)
-     - the same two read ports
+     - the bank the copy leaves free, so 1 less at most one cycle per line
    * - all reads
      - up to 2
-     - 2, less one cycle per contest
+     - 2
 
 With one RAM per beat, each bank's one write port took half of both writers'
 beats, 0.95 writes a cycle at these rates, and every cycle in which both writers
@@ -361,7 +366,9 @@ cycles. With the others at their present share of about 0.4 W beats a cycle
 this is about 0.96 and ``T`` about 7,400 cycles, before the cycles at the start
 and end of the drain in which W has nothing to send. The 95% W occupancy is
 therefore expected to be met narrowly. The inbound stream, not the data buffer,
-then sets the drain. A second ingress data stream, one per beat number, would
+then sets the drain, and with the others held to 60% it bounds the drain at
+6,930 cycles (the interface specification, under Write bandwidth of a loaded
+drain). A second ingress data stream, one per beat number, would
 raise it to two beats a cycle, and the inbound RAMs already have a write port
 per beat, but the data buffer's port toward the ingress would need a second
 write interface.

@@ -227,6 +227,10 @@ Features
      - ``errors``, ``poison_partial_write``
      - RPOISON on two words of a line; write-partial over poisoned snoop data; partial write merged into a poisoned buffered write
      - listed
+   * -
+     - ``dbuf_same_cycle_merge``
+     - recall data and memory data for one slot and beat written in the same cycle (recall latency equal to memory latency), with RPOISON on a word the recall writes whole, on a word it writes in part and on a word it leaves to memory. The data buffer's checker covers the same-cycle write in each bank, a write held by a read of its slot and beat, and a read contest in each bank.
+     - planned
    * - Writeback buffer merge
      - ``wb_merge``
      - write-partials with byte enables, a poisoned host writeback, a region writeback of its dirty bytes only and a write-partial over poisoned snoop data meet on one line behind a held AW; fewer AW transfers than writes in at least one group; every word's poison follows the merge rule
