@@ -330,3 +330,46 @@ limit of 1; a failure with 8 hand-offs queued or with a hand-off recall held; an
 a reset while a late read-own's acknowledge is held. Each was run as a directed
 case or shown from the code, and 16 existing quiesce and failure tests passed on
 the changed design.
+
+Review of the data buffer write bandwidth
+-----------------------------------------
+
+The data buffer was reorganized with a RAM per beat and per writer, and the
+loaded drain's write bandwidth was restated at the fixed workload. RC2 and RC4
+are the cases of the release review that this change answers. A reviewer who
+had not written the plan worked cases through it and found B1 to B3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RC2
+     - With two writes a cycle, memory data and recall data for one slot and beat land in the same cycle (recall latency equal to memory latency). The stale memory data can win, and memory poison can mark words that the dirty data replaced.
+     - serious
+     - In such a cycle memory fills only bytes that neither the slot nor the inbound write holds, and its poison enters only the words it fills. The checker asserts both on that cycle and the resulting byte-valid and poison state.
+     - ``dbuf_same_cycle_merge`` (planned), the data buffer checker in every test
+   * - RC4
+     - Keeping W busy does not bring a loaded dirty drain within 6,000 cycles at the fixed workload. 4,096 beats leave 0.317 W beats a cycle for the others, who write 0.368 at 60% kept.
+     - serious
+     - The interface specification states the arithmetic at the fixed workload. W priority for the drain cannot meet both targets, because at most 112 beats can be deferred past the drain against an excess of 306, so it is not built and the miss stays listed with its bound.
+     - ``drain_loaded`` seeds 1 to 3 (run), arithmetic
+   * - B1
+     - Read contests alternated between the readers. With response lines spaced by one idle cycle the copy for W lost one cycle in seven and read at most 0.857 beats a cycle, no better than the old W figure.
+     - serious
+     - The copy read wins every contest, so it never waits. A response read waits at most one cycle per line, because the streaming copy holds each bank every second cycle.
+     - the data buffer checker (the copy read never waits), ``drain_loaded`` W figure
+   * - B2
+     - The bound stated for the loaded drain counted one inbound beat per W beat, but the running regions send 1.11, because a write-partial to a line the writer holds dirty brings in recall data and write data. The inbound bound is 6,930 cycles, not 6,483. The deferral argument counted 48 general trackers where this build has 40.
+     - minor
+     - The interface specification states both bounds and names the inbound one as the reason for the miss, with 112 deferrable beats.
+     - ``drain_loaded`` seed 1, arithmetic
+   * - B3
+     - No test or cover point was planned for the same-cycle write, a write held by a read, or a read contest.
+     - minor
+     - The directed test is in the test plan, and the checker covers the three cases in each bank.
+     - ``dbuf_same_cycle_merge`` (planned), cover points of the data buffer checker
