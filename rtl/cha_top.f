@@ -21,6 +21,7 @@ rtl/snoop_engine/cha_snoop_engine.sv
 rtl/mem_if/cha_mem_read_queue.sv
 rtl/mem_if/cha_mem_wb_buffer.sv
 rtl/mem_if/cha_mem_if.sv
+rtl/data_buffer/cha_data_buffer_bank.sv
 rtl/data_buffer/cha_data_buffer.sv
 rtl/data_buffer/cha_response.sv
 rtl/region_ctrl/cha_region_ctrl.sv
