@@ -3,37 +3,44 @@
 module cha_data_buffer_checker
   import cha_pkg::*;
 (
-  input logic                                                 clk,
-  input logic                                                 rst_n,
-  input logic                                                 ing_dbuf_wr_valid_q_i,
-  input cha_dbuf_wr_t                                         ing_dbuf_wr_q_i,
-  input logic                                                 dbuf_ing_wr_ready_q_o,
-  input logic                                                 mem_dbuf_wr_valid_i,
-  input cha_dbuf_wr_t                                         mem_dbuf_wr_i,
-  input logic                                                 dbuf_mem_wr_ready_o,
-  input logic                                                 dbuf_in_beat_valid_q_o,
-  input cha_trk_t                                             dbuf_in_beat_slot_q_o,
-  input logic         [      BEAT_W-1:0]                      dbuf_in_beat_num_q_o,
-  input logic                                                 rsp_dbuf_rd_valid_i,
-  input cha_trk_t                                             rsp_dbuf_rd_slot_i,
-  input logic         [      BEAT_W-1:0]                      rsp_dbuf_rd_beat_i,
-  input logic                                                 dbuf_rsp_rd_ready_o,
-  input logic                                                 dbuf_rsp_rd_data_valid_o,
-  input logic                                                 mem_dbuf_rd_valid_i,
-  input cha_trk_t                                             mem_dbuf_rd_slot_i,
-  input logic         [      BEAT_W-1:0]                      mem_dbuf_rd_beat_i,
-  input logic                                                 dbuf_mem_rd_ready_o,
-  input logic                                                 dbuf_mem_rd_data_valid_o,
-  input logic                                                 ing_valid,
-  input cha_dbuf_wr_t                                         ing_head,
-  input logic                                                 ing_pop,
-  input logic         [       BEATS-1:0]                      rd_en,
-  input cha_trk_t     [       BEATS-1:0]                      rd_slot,
-  input logic         [       BEATS-1:0]                      wr_en,
-  input cha_trk_t     [       BEATS-1:0]                      wr_slot,
-  input logic         [       BEATS-1:0]                      mem_wr_gnt,
-  input logic         [       BEATS-1:0][ BE_W-1:0]           wr_bytes,
-  input logic         [NUM_TRACKERS-1:0][BEATS-1:0][BE_W-1:0] byte_valid_q
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input logic                                                        ing_dbuf_wr_valid_q_i,
+    input cha_dbuf_wr_t                                                ing_dbuf_wr_q_i,
+    input logic                                                        dbuf_ing_wr_ready_q_o,
+    input logic                                                        mem_dbuf_wr_valid_i,
+    input cha_dbuf_wr_t                                                mem_dbuf_wr_i,
+    input logic                                                        dbuf_mem_wr_ready_o,
+    input logic                                                        dbuf_in_beat_valid_q_o,
+    input cha_trk_t                                                    dbuf_in_beat_slot_q_o,
+    input logic         [      BEAT_W-1:0]                             dbuf_in_beat_num_q_o,
+    input logic                                                        rsp_dbuf_rd_valid_i,
+    input cha_trk_t                                                    rsp_dbuf_rd_slot_i,
+    input logic         [      BEAT_W-1:0]                             rsp_dbuf_rd_beat_i,
+    input logic                                                        dbuf_rsp_rd_ready_o,
+    input logic                                                        dbuf_rsp_rd_data_valid_o,
+    input logic                                                        mem_dbuf_rd_valid_i,
+    input cha_trk_t                                                    mem_dbuf_rd_slot_i,
+    input logic         [      BEAT_W-1:0]                             mem_dbuf_rd_beat_i,
+    input logic                                                        dbuf_mem_rd_ready_o,
+    input logic                                                        dbuf_mem_rd_data_valid_o,
+    input logic         [NUM_TRACKERS-1:0]                             trk_dbuf_clear_i,
+    input logic         [NUM_TRACKERS-1:0]                             trk_dbuf_poison_i,
+    input logic                                                        ing_valid,
+    input cha_dbuf_wr_t                                                ing_head,
+    input logic                                                        ing_pop,
+    input logic         [       BEATS-1:0]                             rsp_rd_req,
+    input logic         [       BEATS-1:0]                             mem_rd_req,
+    input logic         [       BEATS-1:0]                             rd_en,
+    input cha_trk_t     [       BEATS-1:0]                             rd_slot,
+    input logic         [       BEATS-1:0]                             ing_wr_req,
+    input logic         [       BEATS-1:0]                             mem_wr_req,
+    input logic         [       BEATS-1:0]                             ing_wr_gnt,
+    input logic         [       BEATS-1:0]                             mem_wr_gnt,
+    input logic         [       BEATS-1:0][    BE_W-1:0]               mem_fill,
+    input logic         [       BEATS-1:0][POISON_W-1:0]               mem_fill_poison,
+    input logic         [NUM_TRACKERS-1:0][   BEATS-1:0][    BE_W-1:0] byte_valid_q,
+    input logic         [NUM_TRACKERS-1:0][   BEATS-1:0][POISON_W-1:0] poison_q
 );
 
   localparam int unsigned STALL_LIMIT = 8;
@@ -55,43 +62,40 @@ module cha_data_buffer_checker
   int unsigned ing_stall_q;
   int unsigned mem_wr_stall_q;
   int unsigned rsp_rd_stall_q;
-  int unsigned mem_rd_stall_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_stall_q <= 0;
       mem_wr_stall_q <= 0;
       rsp_rd_stall_q <= 0;
-      mem_rd_stall_q <= 0;
     end else begin
       ing_stall_q <= (ing_valid && !ing_pop) ? ing_stall_q + 1 : 0;
       mem_wr_stall_q <= (mem_dbuf_wr_valid_i && !dbuf_mem_wr_ready_o) ? mem_wr_stall_q + 1 : 0;
       rsp_rd_stall_q <= (rsp_dbuf_rd_valid_i && !dbuf_rsp_rd_ready_o) ? rsp_rd_stall_q + 1 : 0;
-      mem_rd_stall_q <= (mem_dbuf_rd_valid_i && !dbuf_mem_rd_ready_o) ? mem_rd_stall_q + 1 : 0;
     end
   end
 
   // Requesters hold their requests until taken
   mem_wr_stable :
   assert property (mem_dbuf_wr_valid_i && !dbuf_mem_wr_ready_o |=> mem_dbuf_wr_valid_i && $stable(
-    mem_dbuf_wr_i
+      mem_dbuf_wr_i
   ));
   ing_wr_stable :
   assert property (ing_dbuf_wr_valid_q_i && !dbuf_ing_wr_ready_q_o |=>
                                   ing_dbuf_wr_valid_q_i && $stable(
-    ing_dbuf_wr_q_i
+      ing_dbuf_wr_q_i
   ));
   rsp_rd_stable :
   assert property (rsp_dbuf_rd_valid_i && !dbuf_rsp_rd_ready_o |=> rsp_dbuf_rd_valid_i && $stable(
-    rsp_dbuf_rd_slot_i
+      rsp_dbuf_rd_slot_i
   ) && $stable(
-    rsp_dbuf_rd_beat_i
+      rsp_dbuf_rd_beat_i
   ));
   mem_rd_stable :
   assert property (mem_dbuf_rd_valid_i && !dbuf_mem_rd_ready_o |=> mem_dbuf_rd_valid_i && $stable(
-    mem_dbuf_rd_slot_i
+      mem_dbuf_rd_slot_i
   ) && $stable(
-    mem_dbuf_rd_beat_i
+      mem_dbuf_rd_beat_i
   ));
 
   // Read data follows each read by one cycle
@@ -105,44 +109,131 @@ module cha_data_buffer_checker
   assert property (dbuf_in_beat_valid_q_o == $past(ing_pop));
   in_beat_slot :
   assert property (ing_pop |=> (dbuf_in_beat_slot_q_o == $past(
-    ing_head.slot
+      ing_head.slot
   )) && (dbuf_in_beat_num_q_o == $past(
-    ing_head.beat
+      ing_head.beat
   )));
 
-  // No read and write of one RAM word in the same cycle
+  // Reference merge of one word's poison, written apart from the design
+  function automatic logic [POISON_W-1:0] poison_after(
+      logic [POISON_W-1:0] old_poison, logic [POISON_W-1:0] new_poison, logic [BE_W-1:0] byte_mask);
+    logic [POISON_W-1:0] result;
+    for (int unsigned word = 0; word < POISON_W; word++) begin
+      if (byte_mask[word*8+:8] == '0) result[word] = old_poison[word];
+      else if (new_poison[word]) result[word] = 1'b1;
+      else if (byte_mask[word*8+:8] == '1) result[word] = 1'b0;
+      else result[word] = old_poison[word];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [POISON_W-1:0] touched_words(logic [BE_W-1:0] byte_mask);
+    logic [POISON_W-1:0] result;
+    for (int unsigned word = 0; word < POISON_W; word++) begin
+      result[word] = (byte_mask[word*8+:8] != '0);
+    end
+    return result;
+  endfunction
+
   for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
-    no_read_during_write :
-    assert property (!(rd_en[bank] && wr_en[bank] && (rd_slot[bank] == wr_slot[bank])));
+    // No read and write of one RAM word in the same cycle
+    no_read_during_inbound_write :
+    assert property (!(rd_en[bank] && ing_wr_gnt[bank] && (rd_slot[bank] == ing_head.slot)));
+    no_read_during_memory_write :
+    assert property (!(rd_en[bank] && mem_wr_gnt[bank] && (rd_slot[bank] == mem_dbuf_wr_i.slot)));
+
+    // Memory fills only empty bytes, and its poison only the words it fills
     mem_fills_only_empty_bytes :
     assert property (mem_wr_gnt[bank] |->
-                     ((wr_bytes[bank] & byte_valid_q[wr_slot[bank]][bank]) == '0));
+                     ((mem_fill[bank] & byte_valid_q[mem_dbuf_wr_i.slot][bank]) == '0));
+    mem_poison_only_filled_words :
+    assert property (mem_wr_gnt[bank] |-> ((mem_fill_poison[bank] & ~touched_words(
+        mem_fill[bank]
+    )) == '0));
+
+    // Memory and inbound data for one slot and beat in the same cycle
+    // Expect the state that the inbound write followed by the memory write would leave.
+    logic same_slot;
+    logic check_q;
+    cha_trk_t check_slot_q;
+    logic [BE_W-1:0] old_valid;
+    logic [BE_W-1:0] expect_fill;
+    logic [BE_W-1:0] expect_valid_q;
+    logic [POISON_W-1:0] expect_poison_q;
+
+    assign same_slot = ing_wr_gnt[bank] && mem_wr_gnt[bank] &&
+                       (ing_head.slot == mem_dbuf_wr_i.slot);
+    assign old_valid = byte_valid_q[mem_dbuf_wr_i.slot][bank];
+    assign expect_fill = mem_dbuf_wr_i.byte_en & ~old_valid & ~ing_head.byte_en;
+
+    same_cycle_disjoint :
+    assert property (same_slot |-> ((mem_fill[bank] & ing_head.byte_en) == '0));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        check_q <= 1'b0;
+      end else begin
+        check_q <= same_slot && !trk_dbuf_clear_i[mem_dbuf_wr_i.slot] &&
+                   !trk_dbuf_poison_i[mem_dbuf_wr_i.slot];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (same_slot) begin
+        check_slot_q <= mem_dbuf_wr_i.slot;
+        expect_valid_q <= old_valid | ing_head.byte_en | expect_fill;
+        expect_poison_q <= poison_after(
+            poison_after(
+                poison_q[mem_dbuf_wr_i.slot][bank], ing_head.poison, ing_head.byte_en
+            ),
+            mem_dbuf_wr_i.poison & touched_words(
+                expect_fill
+            ),
+            expect_fill
+        );
+      end
+    end
+
+    same_cycle_state :
+    assert property (check_q |-> (byte_valid_q[check_slot_q][bank] == expect_valid_q) &&
+                                 (poison_q[check_slot_q][bank] == expect_poison_q));
+
+    // Cases that verification must reach
+    cover_same_cycle :
+    cover property (same_slot);
+    cover_same_cycle_overlap :
+    cover property (same_slot && ((mem_dbuf_wr_i.byte_en & ing_head.byte_en) != '0) &&
+                    (mem_dbuf_wr_i.poison != '0));
+    cover_write_held :
+    cover property ((ing_wr_req[bank] && !ing_wr_gnt[bank]) ||
+                    (mem_wr_req[bank] && !mem_wr_gnt[bank]));
+    cover_read_contest :
+    cover property (rsp_rd_req[bank] && mem_rd_req[bank]);
   end
 
   // Bounded waits for every writer and reader
+  // The copy for W never waits, and a response read waits at most one cycle.
   ing_no_starve :
   assert property (ing_stall_q < STALL_LIMIT);
   mem_wr_no_starve :
   assert property (mem_wr_stall_q < STALL_LIMIT);
-  rsp_rd_no_starve :
-  assert property (rsp_rd_stall_q < STALL_LIMIT);
-  mem_rd_no_starve :
-  assert property (mem_rd_stall_q < STALL_LIMIT);
-  one_write_per_bank :
-  assert property (mem_wr_fire |-> !(ing_pop && (ing_head.beat == mem_dbuf_wr_i.beat)));
+  rsp_rd_one_cycle :
+  assert property (rsp_rd_stall_q < 2);
+  mem_rd_never_waits :
+  assert property (mem_dbuf_rd_valid_i |-> dbuf_mem_rd_ready_o);
 
   // Known control outputs
   outputs_known :
   assert property (!$isunknown(
-    {
-      dbuf_ing_wr_ready_q_o,
-      dbuf_mem_wr_ready_o,
-      dbuf_in_beat_valid_q_o,
-      dbuf_rsp_rd_ready_o,
-      dbuf_rsp_rd_data_valid_o,
-      dbuf_mem_rd_ready_o,
-      dbuf_mem_rd_data_valid_o
-    }
+      {
+        dbuf_ing_wr_ready_q_o,
+        dbuf_mem_wr_ready_o,
+        dbuf_in_beat_valid_q_o,
+        dbuf_rsp_rd_ready_o,
+        dbuf_rsp_rd_data_valid_o,
+        dbuf_mem_rd_ready_o,
+        dbuf_mem_rd_data_valid_o
+      }
   ));
 
 endmodule
