@@ -906,7 +906,7 @@ the arbiter takes first, both outcomes are listed and either is correct.
    * - Victim buffer full
      - See the victim bound below. No request is refused, and none waits longer than the bound.
    * - Ingress full
-     - When no tracker is free, the arbiter takes no request. The host port holds ``host_req_ready_o`` low and region requests wait in their FIFOs, whose credits are not returned until they leave. No request is lost or reordered within its port. Answers, snoop answers and data keep flowing, so trackers always free up.
+     - When requests and walk transactions hold ``REQUEST_LIMIT`` (48) tracker entries, or the only free entry goes to a waiting victim, the arbiter takes no request. The host port holds ``host_req_ready_o`` low and region requests wait in their FIFOs, whose credits are not returned until they leave. No request is lost or reordered within its port. Answers, snoop answers and data keep flowing, so trackers always free up.
    * - Writeback buffer full
      - A transaction that must write memory waits for a buffer entry before it ends, and the line stays locked, so later requests to it wait too. Reads of other lines are not held up. The completion of a writeback, which is its data request, does not wait for the buffer.
    * - Read after write
@@ -921,33 +921,60 @@ The snoop filter and its victim buffer together hold every line the host or a
 region holds. An allocation in a full set moves the set's pseudo-LRU entry into
 one of the ``NUM_VICTIMS`` (24) victim slots, and the home recalls or snoops that
 line. A victim slot is held from the decision that fills it until the victim's
-recall or snoop has finished, which first needs the transaction already decided
-on that line (at most one) to end. This time is the slot hold time.
+recall or snoop has finished. This time is the slot hold time.
+
+A victim runs on one of the ``NUM_TRACKERS`` (64) tracker entries, which requests,
+walk transactions and victims share. Requests and walk transactions together
+hold at most ``REQUEST_LIMIT`` (48) entries, so the other ``VICTIM_RESERVE`` (16)
+are free or hold victims. 48 is the number of memory reads in flight, and a
+reserve for every slot would leave requests only 40 entries. A victim that is
+made while no entry is free waits in a victim-start queue, which receives every
+freed entry before new requests and walk transactions do. The slot hold time
+therefore has two parts:
+
+* The start wait, from the decision that fills the slot to the start of the
+  victim on an entry. A victim joins the queue only when every entry is taken,
+  so at least 16 victims are running and at most 8 are queued. Each running
+  victim hands its entry to the queue head one cycle after it frees its slot, so
+  the start wait is at most one run time plus one cycle.
+* The run time, from the start to the free of the slot. The victim first waits
+  for the transaction already decided on its line (at most one) to end, then
+  recalls or snoops the line and writes dirty data to memory.
 
 When every slot is taken, an allocating request joins an allocation FIFO. A
 freed slot goes to the FIFO's head, and while the FIFO is not empty every other
 allocation joins its tail, so no allocation starves. A request at FIFO position
 ``p`` (the head is 1) gets a slot within ``ceil(p / NUM_VICTIMS)`` slot hold
-times. Only general trackers allocate, so ``p`` is at most
-``NUM_TRACKERS - NUM_VICTIMS`` (40) and the FIFO wait is at most 2 slot hold
-times. A request whose own line is a victim first waits for that victim, which
-takes at most one slot hold time, and may then have to join the FIFO. The wait
-caused by victims is therefore at most 3 slot hold times for any request.
+times. Only requests allocate filter entries, so ``p`` is at most
+``REQUEST_LIMIT`` (48) and the FIFO wait is at most 2 slot hold times. A
+request whose own line is a victim first waits for that victim, which takes at
+most one slot hold time, and may then have to join the FIFO. The wait caused by
+victims is therefore at most 3 slot hold times for any request.
 
-The slot hold time is at most 512 cycles, provided the requesters and memory
-behave as in the overflow test: the memory model answers reads after 60 cycles
-and accepts one AR, one AW and one W beat per cycle, every requester answers a
+The allocation FIFO has ``ALLOC_FIFO_DEPTH`` (64) entries. At most 48 requests
+wait in it at once, and the other 16 entries take requests of a failed region,
+which are cancelled in place and leave one per cycle when they reach the head.
+A request that finds the FIFO full is sent back and looks up again, which can
+happen only after a region failure.
+
+The run time is at most 512 cycles, provided the requesters and memory behave as
+in the overflow test: the memory model answers reads after 60 cycles and
+accepts one AR, one AW and one W beat per cycle, every requester answers a
 snoop or recall within 16 cycles and acknowledges data within 16 cycles, and no
-requester holds a ready low for more than 4 cycles at a time. The wait caused
-by victims is then at most 1,536 cycles for any request.
+requester holds a ready low for more than 4 cycles at a time. The slot hold time
+is then at most 1,025 cycles and the wait caused by victims at most 3,075 cycles
+for any request.
 
-The overflow test measures both figures inside ``cha_top`` from the signals
-between the tracker and the snoop filter. The slot hold time of a slot runs from
-the cycle ``sf_trk_vic_valid_c6`` names it to the cycle ``trk_sf_vic_free_valid_q``
-frees it. A request's wait caused by victims runs from each decision for its
-tracker with ``park`` or ``alloc_wait`` set to that tracker's next decision, and
-the waits of one request are added up. The test reports the largest of each and
-fails if either exceeds the figures above.
+The figures are timed inside ``cha_top`` on the signals between the tracker and
+the snoop filter. The slot hold time of a slot runs from the cycle
+``sf_trk_vic_valid_c6`` names it to the cycle ``trk_sf_vic_free_valid_q`` frees
+it. A request's wait caused by victims runs from each decision for its tracker
+entry with ``park`` or ``alloc_wait`` set to that entry's next decision, and the
+waits of one request, from the allocation of its entry to its end, are added
+up. A bound checker times the start wait, the run time, the slot hold time and
+the wait caused by victims in every top-level test and reports the largest of
+each at the end. In the overflow tests, which keep to the conditions above, it
+fails the test if any of them exceeds its figure.
 
 Errors
 ------
@@ -1641,7 +1668,7 @@ latency that accepts one address and one data beat per cycle on each channel.
      - How ``make test`` measures it
    * - Ingress rate
      - 1 request per cycle
-     - A burst of requests to different lines from all five sources is taken at one request per cycle while a general tracker is free.
+     - A burst of requests to different lines from all five sources is taken at one request per cycle while the request limit leaves room.
    * - R channel busy
      - at least 90%
      - Random read misses from all ports keep reads queued. The fraction of cycles with an R transfer is counted from the first R beat to the last.
@@ -1658,7 +1685,7 @@ latency that accepts one address and one data beat per cycle on each channel.
      - within ``TIMEOUT`` + 1,000 cycles
      - A region stops answering mid-recall while other requesters wait on it. Cycles from the start of the wait to the fence as defined under Region timeout and failure.
    * - Victim-caused wait
-     - at most 1,536 cycles (3 slot hold times of at most 512 cycles)
+     - at most 3,075 cycles (3 slot hold times of at most 1,025 cycles)
      - A working set three times the filter size. Measured as described under Victim bound.
 
 Each figure that a test reports is recorded in the test's log with the name of

@@ -35,7 +35,7 @@ Units
      - Port registers, region credit FIFOs and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses and data
    * - Tracker
      - ``cha_tracker``
-     - 64 entries (the last ``NUM_VICTIMS`` are victim trackers), the same-line CAM, per-line wait lists, lookup scheduling, per-entry state and action schedulers, walk transactions
+     - 64 entries in one pool for requests, walk transactions and victims, the victim-start queue, the same-line CAM, per-line wait lists, lookup scheduling, per-entry state and action schedulers
    * - Snoop filter
      - ``cha_snoop_filter``
      - Filter RAM with PLRU, the lookup pipeline, the decision table, forwarding, the victim buffer, the allocation FIFO, the clear after reset
@@ -100,8 +100,16 @@ Ingress to tracker
 One checked request a cycle. ``error`` is ``ERR_NONE`` for a good request, otherwise
 the tracker allocates an entry that skips the lookup and answers with an error
 completion (or error data for a read) through the response unit. ``trk_ing_req_ready_c2``
-comes from a register, so it is high only when a general entry is free for a
-request that arrives in the same cycle.
+comes from a register and is described under The tracker pool.
+
+``trk_ing_alloc_idx_c2`` names the entry that a request handed over in the same
+cycle takes. The ingress writes the request's ``txn_id`` into its transaction-ID
+table at that index in the handover cycle, and the memory interface reads the
+table for the R and B error records. ``trk_ing_no_requester`` has a bit set for
+every entry that a walk transaction or a victim starts on in the cycle, and the
+ingress writes 0 into the table for it. A handover from a port that has failed is
+dropped by the tracker, and its table write lands on a free entry, which the
+next start on that entry writes again.
 
 Inbound responses, ``ing_rsp_valid_q`` and ``ing_rsp_q`` (``cha_ing_rsp_t``), one a
 cycle, go to the tracker (``RSP_ACK``) and to the snoop engine (``RSP_SNP_ACK``,
@@ -157,11 +165,12 @@ At most one of ``snoop_host`` and ``recall`` is set, because a line is never hel
 the host and a region at once. The filter row is updated at decision time.
 
 When a decision moves a valid entry out of the RAM, ``sf_trk_vic_valid_c6`` and
-``sf_trk_vic_c6`` (``cha_victim_rec_t``) start the victim tracker of that slot,
-tracker ``FIRST_VICTIM_TRK + slot``. It finds the line's decided transaction by a
-CAM search, waits for it to end, recalls the owner or snoops the host as the record
-says, writes dirty data to memory, and then frees the slot with
-``trk_sf_vic_free_valid_q`` and ``trk_sf_vic_free_slot_q``. The tracker wakes the
+``sf_trk_vic_c6`` (``cha_victim_rec_t``) give the tracker the victim record, which
+starts on an entry of the pool as described under The tracker pool. The victim
+entry finds the line's decided transaction by a CAM search, waits for it to end,
+recalls the owner or snoops the host as the record says, writes dirty data to
+memory, and then frees the slot with ``trk_sf_vic_free_valid_q`` and
+``trk_sf_vic_free_slot_q``. The tracker wakes the
 entry parked on that slot. The filter checks in the decision stage that a slot it
 parks a request on is still valid and holds the line, including a free in the
 same cycle, and otherwise sends the request back with ``alloc_wait`` low and
@@ -181,6 +190,147 @@ The decision stage also reports, on ``sf_walk_own_valid_c6`` and
 by the region that sent the request. In practice this is every granted
 read-own. The walk keeps the report only for a region whose ``rcm_walk_handoff``
 bit is set, as described under Region control.
+
+The tracker pool
+----------------
+
+Every tracker entry can hold a request (or its error answer), a walk
+transaction or a victim. The entry number is the data buffer slot, the ARID and
+the ``trk_id`` of every message of the transaction. Requests and walk
+transactions together hold at most ``REQUEST_LIMIT`` entries, and the other
+``VICTIM_RESERVE`` entries are free or hold victims.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - ``NUM_TRACKERS``
+     - ``NUM_VICTIMS``
+     - ``REQUEST_LIMIT``
+     - ``VICTIM_RESERVE``
+     - ``ALLOC_FIFO_DEPTH``
+   * - product
+     - 64
+     - 24
+     - 48
+     - 16
+     - 64
+   * - layout (``CHA_LAYOUT_SIZE``)
+     - 32
+     - 12
+     - 24
+     - 8
+     - 32
+   * - formal (``CHA_FORMAL_SIZE``)
+     - 4
+     - 1
+     - 3
+     - 1
+     - 4
+
+The product limit equals ``MEM_READS``, so every request can have its memory
+read in flight at once. A reserve as large as the victim buffer would leave
+requests 40 entries. Walk transactions count against the limit, because the
+walk alone may hold 16 entries and would otherwise take the whole reserve. The
+layout size keeps the product's ratio. At the formal size the reserve covers the
+one slot, so a victim never waits for an entry.
+
+Allocation
+~~~~~~~~~~
+
+Two entries are picked one cycle ahead and held in registers. The picks are
+made from the entries that are free in the next cycle, which are the entries
+free now and not started in this cycle, and the entries ending in this cycle.
+The victim pick is the highest-numbered of them and the request pick the
+lowest. ``N`` below is the number of entries held by requests and walk
+transactions in the next cycle, counting this cycle's starts and ends, and
+``F`` is the number of free entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pick
+     - Valid in the next cycle when
+   * - request (``request_ok_q``, ``alloc_idx_q``)
+     - ``N < REQUEST_LIMIT``, and either ``F >= 2``, or ``F = 1`` and the victim-start queue will be empty
+   * - victim (``victim_ok_q``, ``victim_idx_q``)
+     - ``F >= 2``, or ``F = 1`` and the request pick is not valid
+
+A freed entry therefore goes to a queued victim before a request or a walk
+spawn, and the two picks never name the same entry. ``trk_ing_req_ready_c2`` is
+the request pick's valid bit while the ingress has the insertion turn, and
+``trk_walk_spawn_ready`` is the same bit while the walk has it. The walk takes the
+turn in the cycle after it offered a spawn that was not taken, as before. Both
+readies come from registers. A request from a failed port that is handed over
+is dropped and takes no entry.
+
+Victim starts
+~~~~~~~~~~~~~
+
+At most one victim starts per cycle. Victim records that find no entry wait in
+the victim-start queue, in the order in which they were made. The queue has
+``NUM_VICTIMS`` entries, one for every slot, since a slot is named by at most
+one record. In every cycle:
+
+#. If the queue holds a record and the victim pick is valid, the head starts on
+   the victim pick.
+#. If the queue is empty, a record on ``sf_trk_vic_valid_c6`` starts on the
+   victim pick in the same cycle, which is the path of an unloaded home.
+#. Otherwise the record joins the tail of the queue.
+
+A start writes the entry's line, the port to recall or snoop and the slot, and
+the victim entry runs its CAM search in the next cycle. A search that starts
+late is still correct, because no transaction on the victim's line can decide
+while the line is in the victim buffer: a lookup of the line parks on the slot.
+
+A victim made with no free entry goes through these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``t``
+     - The record arrives and joins the queue. The filter already holds the slot, so a lookup of the line parks on it, and the owner region counts as busy in ``trk_rcm_busy``.
+   * - ``u``
+     - Some entry ends (its end is granted).
+   * - ``u + 1``
+     - The entry is in its done cycle and counts as free for the picks. If it held a victim, its slot is freed on ``trk_sf_vic_free_valid_q``.
+   * - ``u + 2``
+     - The victim pick names the entry and the queue head starts on it.
+   * - ``u + 3``
+     - The entry holds the victim, the CAM search runs and ``trk_dbuf_clear`` pulses for the entry.
+
+A record joins the queue only when no entry was free in the cycle before, so
+every entry is taken, at least ``VICTIM_RESERVE`` of them by victims, and at
+most ``NUM_VICTIMS - VICTIM_RESERVE`` records are queued. Each running victim
+hands its entry to the queue head one cycle after its slot is freed. The start
+wait is therefore at most one victim run time plus one cycle, and the
+interface specification builds the victim bound on it (Victim bound).
+
+Victim ends are granted one per cycle, round-robin over the entries that hold
+victims, because the free pulse carries one slot. Walk ends are granted one per
+cycle over the entries that hold walk transactions. Other entries end without
+arbitration.
+
+Failure, quiesce and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A queued record that names a region keeps that region busy, so a quiesce does
+not isolate a region while a victim of it waits for an entry. A queued victim
+whose owner fails starts as usual, finds its recall target failed and writes
+the line to memory poisoned, as a running victim does. A reset empties the
+queue and frees every entry.
+
+The allocation FIFO
+~~~~~~~~~~~~~~~~~~~
+
+Only requests allocate filter entries, so at most ``REQUEST_LIMIT`` live
+requests wait in the allocation FIFO. Its depth stays ``NUM_TRACKERS``: the
+extra entries take requests of a failed region, which are cancelled in place and
+popped one per cycle when they reach the head, while their tracker entries are
+reused. A request that finds the FIFO full gets an empty decision and looks up
+again.
 
 Tracker and snoop engine
 ------------------------
@@ -254,8 +404,8 @@ at the first set not yet read and ends it when it has read every set once.
 
 At the join no request of the region is undecided, so every line the region has
 won so far is in the filter RAM or the victim buffer before the walk reads its
-first set. A victim entry is recalled by its victim tracker, and a filter entry
-is found by the pass. Only the requests that the region sends after the join
+first set. A line in the victim buffer is recalled by its victim entry, queued or
+running, and a filter entry is found by the pass. Only the requests that the region sends after the join
 with the credits it still holds can make it an owner again. The ingress returns
 no credit while the region is quiescing and its FIFO is empty at the join, so
 there are at most ``REGION_CREDITS`` such requests per quiesce.
@@ -313,7 +463,7 @@ The drain budget
 
 A drain of 2,048 owned lines needs 512 set reads and 2,048 walk lookups, 2,560
 lookup slots in all. At most ``WALK_LIMIT`` (16 after reset) walk transactions
-are in flight, each holding a general tracker. With the other regions idle, the
+are in flight, each holding a tracker entry under the request limit. With the other regions idle, the
 walk spawns at most one transaction every second cycle, because the tracker
 gives its insertion slot to the walk and to the ingress in turn. The drain
 therefore takes at least 4,096 cycles, and the rest is the round trip of the
