@@ -330,3 +330,42 @@ limit of 1; a failure with 8 hand-offs queued or with a hand-off recall held; an
 a reset while a late read-own's acknowledge is held. Each was run as a directed
 case or shown from the code, and 16 existing quiesce and failure tests passed on
 the changed design.
+
+Review of the tracker pool
+--------------------------
+
+The 24-slot victim buffer left only 40 trackers for requests, so the 48 reads in
+flight of the memory port could not be reached. The trackers became one pool
+with a reserve for victims, and a reviewer who had not written the change read
+the requirements and the changed parts of both specifications and worked cases
+through them by hand. The first row is the case that led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C1
+     - A victim reserve for all 24 slots leaves requests 40 entries. A smaller reserve (16) with 48 misses in flight leaves a new victim with no tracker in the cycle after it is made, and a request parked on its slot waits for another recall to end before its own starts, beyond the stated bound.
+     - serious
+     - Requests and walk transactions hold at most 48 entries, so 16 are kept for victims. A victim-start queue of the slots gets freed entries before requests and walk spawns. The allocation FIFO depth and the victim bound are restated with the start wait.
+     - ``reads_48_in_flight``; ``victim_fifo_wait`` (the queue filled with the victim answers held); ``rand_overflow``; assertions ``request_limit`` and ``victim_queue_room``; the bound checker of the victim wait
+   * - P1
+     - The FIFO was said to hold 48 live requests and 16 cancelled ones. A region with 47 requests queued behind a live head times out, and the 47 freed entries take new requests to full sets, so 31 of them find the FIFO full and are sent back, and their waits were not counted.
+     - minor
+     - The depth stays 64. The specification states that after a failure no depth covers every case, that a request finding the FIFO full is sent back and looks up again, and that the victim bound does not apply while cancelled entries are queued. The bound checker counts a send-back as a victim-caused wait.
+     - the bound checker of the victim wait (send-backs timed in every test); no directed test of a failure behind a full FIFO
+   * - P2
+     - The run time of 512 cycles was not derived and no longer holds with 48 requests: a victim waiting for a host read that is answered last of 48 at one beat in 5 cycles runs about 560 cycles.
+     - minor
+     - The specification derives the run time term by term from the request limit, the port rates and the 24 victims (943 cycles, stated as 1,000), and restates the slot hold time (2,001 cycles) and the victim bound (6,003 cycles).
+     - ``rand_overflow``, ``victim_fifo_wait`` and the bound checker, which reports the run time; no test builds the worst case of every term at once
+   * - P3
+     - No test was named that fills the victim-start queue, so the start wait, the new half of the slot hold time, might never be exercised.
+     - minor
+     - Cover points for the queue non-empty, the queue holding 8 records, and a request end with a victim end while the queue is non-empty. ``victim_fifo_wait`` fills the queue with the victim answers held.
+     - ``victim_fifo_wait``; cover points of the bound checker

@@ -951,27 +951,68 @@ request whose own line is a victim first waits for that victim, which takes at
 most one slot hold time, and may then have to join the FIFO. The wait caused by
 victims is therefore at most 3 slot hold times for any request.
 
-The allocation FIFO has ``ALLOC_FIFO_DEPTH`` (64) entries. At most 48 requests
-wait in it at once, and the other 16 entries take requests of a failed region,
-which are cancelled in place and leave one per cycle when they reach the head.
-A request that finds the FIFO full is sent back and looks up again, which can
-happen only after a region failure.
+The allocation FIFO has ``ALLOC_FIFO_DEPTH`` (64) entries, which holds every
+request that can wait for a slot while no region fails. A request of a region
+that fails is cancelled in place, and its entry leaves the FIFO only when it
+reaches the head, one per cycle, while its tracker entry is reused at once. With
+a live request at the head, up to 47 cancelled entries and up to 48 new requests
+can then be queued, and after a second failure more. No depth covers every
+sequence of failures, so a request that finds the FIFO full is sent back with
+no action and looks up again. The victim bound below does not apply while
+cancelled entries are queued, because a region that fails has broken its
+conditions.
 
-The run time is at most 512 cycles, provided the requesters and memory behave as
-in the overflow test: the memory model answers reads after 60 cycles and
+The run time is bounded when the requesters and memory behave as in the
+overflow test: the memory model answers reads and writes after 60 cycles and
 accepts one AR, one AW and one W beat per cycle, every requester answers a
 snoop or recall within 16 cycles and acknowledges data within 16 cycles, and no
-requester holds a ready low for more than 4 cycles at a time. The slot hold time
-is then at most 1,025 cycles and the wait caused by victims at most 3,075 cycles
-for any request.
+requester holds a ready low for more than 4 cycles at a time, so that a port
+takes at least one transfer in every 5 cycles. The terms of the run time are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Step of a victim's run
+     - Cycles
+     - Reason
+   * - The decided transaction's memory read, behind 47 others on R
+     - 156
+     - 60 + 2 x 48 beats
+   * - The same read held for a write of its line (16 buffered lines on W, then B)
+     - 92
+     - 2 x 16 + 60
+   * - Its answer behind 47 others on the requester's port
+     - 480
+     - 48 x 2 beats x 5
+   * - The requester's acknowledge
+     - 16
+     -
+   * - The victim's snoop or recall behind 23 others on the port, its answer and data
+     - 140
+     - 24 x 5 + 16 + 4
+   * - The copy to the writeback buffer behind 16 buffered lines
+     - 34
+     - 2 x 16 + 2
+   * - The end, granted once a cycle among 24 victims, and the free
+     - 25
+     -
+   * - Total
+     - 943
+     -
+
+The run time is stated as at most 1,000 cycles, which leaves the remaining
+cycles for the registered hand-offs between these steps. The slot hold time is
+then at most 2,001 cycles (a start wait of at most 1,001 and a run of at most
+1,000) and the wait caused by victims at most 6,003 cycles for any request.
 
 The figures are timed inside ``cha_top`` on the signals between the tracker and
 the snoop filter. The slot hold time of a slot runs from the cycle
 ``sf_trk_vic_valid_c6`` names it to the cycle ``trk_sf_vic_free_valid_q`` frees
 it. A request's wait caused by victims runs from each decision for its tracker
-entry with ``park`` or ``alloc_wait`` set to that entry's next decision, and the
-waits of one request, from the allocation of its entry to its end, are added
-up. A bound checker times the start wait, the run time, the slot hold time and
+entry with ``park`` or ``alloc_wait`` set, or that sends it back with no action,
+to that entry's next decision, and the waits of one request, from the
+allocation of its entry to its end, are added up. A bound checker times the start wait, the run time, the slot hold time and
 the wait caused by victims in every top-level test and reports the largest of
 each at the end. In the overflow tests, which keep to the conditions above, it
 fails the test if any of them exceeds its figure.
@@ -1685,7 +1726,7 @@ latency that accepts one address and one data beat per cycle on each channel.
      - within ``TIMEOUT`` + 1,000 cycles
      - A region stops answering mid-recall while other requesters wait on it. Cycles from the start of the wait to the fence as defined under Region timeout and failure.
    * - Victim-caused wait
-     - at most 3,075 cycles (3 slot hold times of at most 1,025 cycles)
+     - at most 6,003 cycles (3 slot hold times of at most 2,001 cycles)
      - A working set three times the filter size. Measured as described under Victim bound.
 
 Each figure that a test reports is recorded in the test's log with the name of

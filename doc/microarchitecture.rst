@@ -326,11 +326,23 @@ The allocation FIFO
 ~~~~~~~~~~~~~~~~~~~
 
 Only requests allocate filter entries, so at most ``REQUEST_LIMIT`` live
-requests wait in the allocation FIFO. Its depth stays ``NUM_TRACKERS``: the
-extra entries take requests of a failed region, which are cancelled in place and
-popped one per cycle when they reach the head, while their tracker entries are
-reused. A request that finds the FIFO full gets an empty decision and looks up
-again.
+requests wait in the allocation FIFO. Its depth stays ``NUM_TRACKERS``. A
+request of a failed region is cancelled in place and popped only when it reaches
+the head, while its tracker entry is reused at once, so cancelled entries can
+fill the rest of the FIFO and, after several failures, all of it. A request
+that finds the FIFO full gets an empty decision and looks up again. The bound
+checker counts the time from such a decision to the next as a victim-caused
+wait.
+
+Coverage
+~~~~~~~~
+
+The bound checker of the victim wait reports the start wait, run time and slot
+hold time, and covers the victim-start queue non-empty, the queue holding
+``NUM_VICTIMS - VICTIM_RESERVE`` records, and a request end in the same cycle as
+a victim end while the queue is non-empty. The allocation FIFO test with the
+victim answers held fills the queue, because its requests take every entry
+they may while 24 victims wait for 16 entries.
 
 Tracker and snoop engine
 ------------------------
