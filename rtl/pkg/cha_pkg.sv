@@ -7,6 +7,7 @@ package cha_pkg;
   localparam int unsigned NUM_REGIONS = 2;
   localparam int unsigned NUM_TRACKERS = 4;
   localparam int unsigned NUM_VICTIMS = 1;
+  localparam int unsigned VICTIM_RESERVE = 1;
   localparam int unsigned SF_SETS = 4;
   localparam int unsigned SF_WAYS = 2;
   localparam int unsigned REGION_CREDITS = 2;
@@ -16,10 +17,11 @@ package cha_pkg;
   localparam int unsigned WALK_MAX = 1;
   localparam int unsigned ALLOC_FIFO_DEPTH = 4;
 `elsif CHA_LAYOUT_SIZE
-  // Half the trackers, which keeps the tracker unit under 40,000 cells for layout
+  // Half the trackers and victims, which keeps the tracker unit under 40,000 cells for layout
   localparam int unsigned NUM_REGIONS = 4;
   localparam int unsigned NUM_TRACKERS = 32;
   localparam int unsigned NUM_VICTIMS = 12;
+  localparam int unsigned VICTIM_RESERVE = 8;
   localparam int unsigned SF_SETS = 512;
   localparam int unsigned SF_WAYS = 16;
   localparam int unsigned REGION_CREDITS = 8;
@@ -32,6 +34,7 @@ package cha_pkg;
   localparam int unsigned NUM_REGIONS = 4;
   localparam int unsigned NUM_TRACKERS = 64;
   localparam int unsigned NUM_VICTIMS = 24;
+  localparam int unsigned VICTIM_RESERVE = 16;
   localparam int unsigned SF_SETS = 512;
   localparam int unsigned SF_WAYS = 16;
   localparam int unsigned REGION_CREDITS = 8;
@@ -45,8 +48,8 @@ package cha_pkg;
   // Derived sizes
   localparam int unsigned NUM_PORTS = NUM_REGIONS + 1;
   localparam int unsigned HOST_PORT = NUM_REGIONS;
-  localparam int unsigned NUM_GENERAL = NUM_TRACKERS - NUM_VICTIMS;
-  localparam int unsigned FIRST_VICTIM_TRK = NUM_GENERAL;
+  // Entries that requests and walk transactions may hold; the rest are kept for victims
+  localparam int unsigned REQUEST_LIMIT = NUM_TRACKERS - VICTIM_RESERVE;
   localparam int unsigned REGION_W = (NUM_REGIONS > 1) ? $clog2(NUM_REGIONS) : 1;
   localparam int unsigned PORT_W = $clog2(NUM_PORTS);
   localparam int unsigned TRK_W = $clog2(NUM_TRACKERS);
@@ -335,7 +338,7 @@ package cha_pkg;
     logic poison;
   } cha_decision_t;
 
-  // Snoop filter victim, given to the victim tracker of its slot
+  // Snoop filter victim, started on a tracker entry
   typedef struct packed {
     cha_victim_t slot;
     cha_line_t line;

@@ -165,6 +165,8 @@ module cha_top
   logic [NUM_TRACKERS-1:0]              trk_ing_dat_expect;
   cha_port_t [NUM_TRACKERS-1:0]         trk_ing_dat_port;
   logic [NUM_TRACKERS-1:0]              trk_dbuf_clear;
+  cha_trk_t                             trk_ing_alloc_idx_c2;
+  logic [NUM_TRACKERS-1:0]              trk_ing_no_requester;
   logic [NUM_TRACKERS-1:0]              trk_dbuf_poison;
   logic              trk_sf_lkp_valid_c3;
   cha_lookup_t       trk_sf_lkp_c3;
@@ -292,7 +294,8 @@ module cha_top
     .trk_ing_dat_port_i      (trk_ing_dat_port),
     .snp_ing_dat_expect_i    (snp_ing_dat_expect),
     .snp_ing_dat_port_i      (snp_ing_dat_port),
-    .trk_ing_alloc_i         (trk_dbuf_clear[NUM_GENERAL-1:0]),
+    .trk_ing_alloc_idx_c2_i  (trk_ing_alloc_idx_c2),
+    .trk_ing_no_requester_i  (trk_ing_no_requester),
     .ing_mem_txn_id_o        (ing_mem_txn_id),
     .ing_err_valid_o         (ing_err_valid),
     .ing_err_o               (ing_err)
@@ -304,6 +307,8 @@ module cha_top
     .ing_trk_req_valid_c2_i   (ing_trk_req_valid_c2),
     .ing_trk_req_c2_i         (ing_trk_req_c2),
     .trk_ing_req_ready_c2_o   (trk_ing_req_ready_c2),
+    .trk_ing_alloc_idx_c2_o   (trk_ing_alloc_idx_c2),
+    .trk_ing_no_requester_o   (trk_ing_no_requester),
     .ing_trk_rsp_valid_q_i    (ing_rsp_valid_q),
     .ing_trk_rsp_q_i          (ing_rsp_q),
     .trk_ing_dat_expect_o     (trk_ing_dat_expect),

@@ -11,6 +11,8 @@ module cha_tracker
   input  logic                            ing_trk_req_valid_c2_i,
   input  cha_ing_req_t                    ing_trk_req_c2_i,
   output logic                            trk_ing_req_ready_c2_o,
+  output cha_trk_t                        trk_ing_alloc_idx_c2_o,
+  output logic         [NUM_TRACKERS-1:0] trk_ing_no_requester_o,
   input  logic                            ing_trk_rsp_valid_q_i,
   input  cha_ing_rsp_t                    ing_trk_rsp_q_i,
   output logic         [NUM_TRACKERS-1:0] trk_ing_dat_expect_o,
@@ -185,11 +187,23 @@ module cha_tracker
     end
   end
 
-  // Allocation and line CAM. The free flag is read by the bound checker only.
+  // Allocation and line CAM. The pick flags and the queue state are read by the bound
+  // checkers only.
   // verilator lint_off UNUSEDSIGNAL
-  logic                           alloc_ok_q;
+  logic                                          alloc_ok_q;
+  logic                                          victim_ok_q;
+  logic                                          victim_queue_push;
+  logic            [$clog2(NUM_VICTIMS + 1)-1:0] victim_queue_count;
   // verilator lint_on UNUSEDSIGNAL
-  cha_trk_t                       alloc_idx_q;
+  cha_trk_t                                      alloc_idx_q;
+  cha_trk_t                                      victim_idx_q;
+  logic                                          victim_start;
+  cha_victim_rec_t                               victim_start_rec;
+  logic            [            NUM_VICTIMS-1:0] victim_queue_valid;
+  cha_victim_rec_t [            NUM_VICTIMS-1:0] victim_queue_rec;
+  logic                                          unused_victim_owner;
+
+  assign unused_victim_owner = ^victim_start_rec.owner;
   logic                           walk_fire;
   logic                           insert_error;
   logic                           insert_lookup;
@@ -218,6 +232,14 @@ module cha_tracker
     .entry_i               (entry_q),
     .alloc_ok_q_o          (alloc_ok_q),
     .alloc_idx_q_o         (alloc_idx_q),
+    .victim_ok_q_o         (victim_ok_q),
+    .victim_idx_q_o        (victim_idx_q),
+    .victim_start_o        (victim_start),
+    .victim_start_rec_o    (victim_start_rec),
+    .victim_queue_push_o   (victim_queue_push),
+    .victim_queue_count_o  (victim_queue_count),
+    .victim_queue_valid_o  (victim_queue_valid),
+    .victim_queue_rec_o    (victim_queue_rec),
     .walk_fire_o           (walk_fire),
     .insert_error_o        (insert_error),
     .insert_lookup_o       (insert_lookup),
@@ -244,17 +266,17 @@ module cha_tracker
   logic     [NUM_TRACKERS-1:0] victim_release;
 
   cha_tracker_victim u_victim (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .sf_trk_vic_valid_c6_i(sf_trk_vic_valid_c6_i),
-    .sf_trk_vic_slot_c6_i (sf_trk_vic_c6_i.slot),
-    .sf_trk_vic_line_c6_i (sf_trk_vic_c6_i.line),
-    .entry_i              (entry_q),
-    .line_i               (line_q),
-    .search_done_o        (search_done),
-    .search_found_o       (search_found),
-    .search_idx_o         (search_idx),
-    .victim_release_o     (victim_release)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .victim_start_i  (victim_start),
+    .victim_idx_i    (victim_idx_q),
+    .victim_line_i   (victim_start_rec.line),
+    .entry_i         (entry_q),
+    .line_i          (line_q),
+    .search_done_o   (search_done),
+    .search_found_o  (search_found),
+    .search_idx_o    (search_idx),
+    .victim_release_o(victim_release)
   );
 
   // Lookup scheduling
@@ -310,10 +332,10 @@ module cha_tracker
 
   cha_snp_cmd_t [NUM_TRACKERS-1:0] snoop_payload;
   cha_mem_wr_t  [NUM_TRACKERS-1:0] write_payload;
-  cha_mem_rd_t  [ NUM_GENERAL-1:0] read_payload;
-  cha_rsp_cmd_t [ NUM_GENERAL-1:0] response_payload;
-  logic         [ NUM_GENERAL-1:0] read_req;
-  logic         [ NUM_GENERAL-1:0] response_req;
+  cha_mem_rd_t  [NUM_TRACKERS-1:0] read_payload;
+  cha_rsp_cmd_t [NUM_TRACKERS-1:0] response_payload;
+  logic         [NUM_TRACKERS-1:0] read_req;
+  logic         [NUM_TRACKERS-1:0] response_req;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
@@ -338,9 +360,7 @@ module cha_tracker
       write_payload[entry].slot = cha_trk_t'(entry);
       write_payload[entry].line = line_q[entry];
       write_payload[entry].poison = entry_q[entry].poison;
-    end
 
-    for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
       read_req[entry] = entry_q[entry].valid && entry_q[entry].read_pend;
       response_req[entry] = response_ready[entry] && response_pick_ok[port_q[entry]];
 
@@ -385,9 +405,8 @@ module cha_tracker
   logic                           read_inject_valid;
   cha_mem_rd_t                    read_inject;
   logic                           read_inject_taken;
-  logic        [ NUM_GENERAL-1:0] read_load;
+  logic        [NUM_TRACKERS-1:0] read_load;
   logic                           read_take_unused;
-  logic        [NUM_TRACKERS-1:0] read_load_all;
 
   assign read_inject_valid = sf_trk_dec_valid_c6_i && decision.read_mem &&
                              !decision.park && !decision.alloc_wait;
@@ -406,13 +425,8 @@ module cha_tracker
     end
   end
 
-  always_comb begin
-    read_load_all = '0;
-    read_load_all[NUM_GENERAL-1:0] = read_load;
-  end
-
   cha_tracker_issue #(
-    .N   (NUM_GENERAL),
+    .N   (NUM_TRACKERS),
     .T   (cha_mem_rd_t),
     .HOLD(1'b1)
   ) u_read_issue (
@@ -455,12 +469,12 @@ module cha_tracker
   );
 
   // Responses
-  logic                   response_take;
-  logic [NUM_GENERAL-1:0] response_load_unused;
-  logic                   response_inject_unused;
+  logic                    response_take;
+  logic [NUM_TRACKERS-1:0] response_load_unused;
+  logic                    response_inject_unused;
 
   cha_tracker_issue #(
-    .N   (NUM_GENERAL),
+    .N   (NUM_TRACKERS),
     .T   (cha_rsp_cmd_t),
     .HOLD(1'b0)
   ) u_response_issue (
@@ -552,9 +566,7 @@ module cha_tracker
   // ---------------------------------------------------------------------------
 
   for (genvar entry = 0; entry < NUM_TRACKERS; entry++) begin : g_entry
-    cha_tracker_entry #(
-      .GENERAL(entry < NUM_GENERAL)
-    ) u_entry (
+    cha_tracker_entry u_entry (
       .clk(clk),
       .rst_n(rst_n),
       .insert_i(insert_onehot[entry]),
@@ -568,8 +580,9 @@ module cha_tracker
       .append_i(cam_hit && cam_match[entry]),
       .append_next_i(alloc_idx_q),
       .victim_alloc_i(victim_alloc[entry]),
-      .victim_snoop_i(sf_trk_vic_c6_i.host_present || sf_trk_vic_c6_i.owner_valid),
+      .victim_snoop_i(victim_start_rec.host_present || victim_start_rec.owner_valid),
       .victim_port_i(victim_port),
+      .victim_slot_i(victim_start_rec.slot),
       .search_done_i(search_done[entry]),
       .search_found_i(search_found),
       .search_idx_i(search_idx),
@@ -586,7 +599,7 @@ module cha_tracker
       .snoop_done_i(snp_trk_done_i[entry]),
       .snoop_dirty_i(snp_trk_dirty_i[entry]),
       .snoop_lost_i(snp_trk_lost_i[entry]),
-      .read_load_i(read_load_all[entry]),
+      .read_load_i(read_load[entry]),
       .read_done_i(read_done[entry]),
       .response_take_i(response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
       .response_kind_i(trk_rsp_cmd_o.kind),
@@ -620,6 +633,10 @@ module cha_tracker
 
   assign trk_dbuf_clear_o = clear_q;
 
+  // Allocation index for the ingress transaction-ID table
+  assign trk_ing_alloc_idx_c2_o = alloc_idx_q;
+  assign trk_ing_no_requester_o = (walk_fire ? insert_onehot : '0) | victim_alloc;
+
   // Poison the slot of a line lost with a failed region, ahead of any requester data: in the
   // decision cycle, when a recall is lost, or when the recall target fails before it was queued
   always_comb begin
@@ -637,7 +654,7 @@ module cha_tracker
   // Waits on a requester region: write data, the acknowledge, or a blocked response
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      trk_snp_wait_valid_o[entry] = entry_q[entry].valid && (entry < NUM_GENERAL) && !entry_q[entry].walk &&
+      trk_snp_wait_valid_o[entry] = entry_q[entry].valid && !entry_q[entry].victim && !entry_q[entry].walk &&
                                     port_is_region[port_q[entry]] && !entry_q[entry].orphan &&
                                     (entry_q[entry].data_wait || ack_armed[entry] ||
                                      (response_ready[entry] &&
@@ -646,16 +663,17 @@ module cha_tracker
     end
   end
 
-  // Region busy: a request from it, a snoop or recall to it, or a victim naming it
+  // Region busy: a request from it, a snoop or recall to it, or a victim naming it, running
+  // or queued
   always_comb begin
     trk_rcm_busy_o = '0;
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      if (entry_q[entry].valid && (entry < NUM_GENERAL) && !entry_q[entry].walk && !entry_q[entry].orphan &&
+      if (entry_q[entry].valid && !entry_q[entry].victim && !entry_q[entry].walk && !entry_q[entry].orphan &&
           port_is_region[port_q[entry]]) begin
         trk_rcm_busy_o[port_region(port_q[entry])] = 1'b1;
       end
       if (entry_q[entry].valid && (entry_q[entry].snoop_pend || entry_q[entry].snoop_out ||
-                             ((entry >= FIRST_VICTIM_TRK) && !entry_q[entry].decided &&
+                             (entry_q[entry].victim && !entry_q[entry].decided &&
                               entry_q[entry].victim_snoop)) &&
           port_is_region[entry_q[entry].snoop_port]) begin
         trk_rcm_busy_o[port_region(entry_q[entry].snoop_port)] = 1'b1;
@@ -669,6 +687,12 @@ module cha_tracker
     end
     if (sf_trk_vic_valid_c6_i && sf_trk_vic_c6_i.owner_valid && !sf_trk_vic_c6_i.host_present) begin
       trk_rcm_busy_o[sf_trk_vic_c6_i.owner] = 1'b1;
+    end
+    for (int unsigned position = 0; position < NUM_VICTIMS; position++) begin
+      if (victim_queue_valid[position] && victim_queue_rec[position].owner_valid &&
+          !victim_queue_rec[position].host_present) begin
+        trk_rcm_busy_o[victim_queue_rec[position].owner] = 1'b1;
+      end
     end
   end
 

@@ -27,27 +27,27 @@ module cha_tracker_end
   output cha_victim_t trk_sf_vic_free_slot_q_o
 );
 
-  localparam int unsigned GENERAL_IDX_W = (NUM_GENERAL > 1) ? $clog2(NUM_GENERAL) : 1;
+  localparam int unsigned TRK_IDX_W = (NUM_TRACKERS > 1) ? $clog2(NUM_TRACKERS) : 1;
 
-  logic        [ NUM_TRACKERS-1:0] end_ready;
-  logic        [ NUM_TRACKERS-1:0] end_grant;
-  logic        [ NUM_TRACKERS-1:0] general_mask;
-  logic        [ NUM_TRACKERS-1:0] walk_vec;
-  logic        [  NUM_GENERAL-1:0] walk_end_gnt;
-  logic        [GENERAL_IDX_W-1:0] walk_end_idx_unused;
-  logic                            walk_end_valid;
-  logic        [  NUM_VICTIMS-1:0] victim_end_gnt;
-  logic        [     VICTIM_W-1:0] victim_end_idx;
-  logic                            victim_end_valid;
-  logic                            walk_done_q;
-  logic                            victim_free_valid_q;
-  cha_victim_t                     victim_free_slot_q;
+  logic        [NUM_TRACKERS-1:0] end_ready;
+  logic        [NUM_TRACKERS-1:0] end_grant;
+  logic        [NUM_TRACKERS-1:0] walk_vec;
+  logic        [NUM_TRACKERS-1:0] victim_vec;
+  logic        [NUM_TRACKERS-1:0] walk_end_gnt;
+  logic        [   TRK_IDX_W-1:0] walk_end_idx_unused;
+  logic                           walk_end_valid;
+  logic        [NUM_TRACKERS-1:0] victim_end_gnt;
+  logic        [   TRK_IDX_W-1:0] victim_end_idx_unused;
+  logic                           victim_end_valid;
+  cha_victim_t                    victim_end_slot;
+  logic                           walk_done_q;
+  logic                           victim_free_valid_q;
+  cha_victim_t                    victim_free_slot_q;
 
   always_comb begin
-    general_mask = '0;
-    general_mask[NUM_GENERAL-1:0] = '1;
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
       walk_vec[entry]   = entry_i[entry].walk;
+      victim_vec[entry] = entry_i[entry].victim;
       wake_hit_o[entry] = sf_trk_wake_valid_q_i && (sf_trk_wake_trk_q_i == cha_trk_t'(entry));
     end
   end
@@ -68,40 +68,39 @@ module cha_tracker_end
 
   // One walk end and one victim end a cycle, because each reports on a single pulse
   cha_rr_arb #(
-    .N(NUM_GENERAL)
+    .N(NUM_TRACKERS)
   ) u_walk_end_arb (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req_i      (end_ready[NUM_GENERAL-1:0] & walk_vec[NUM_GENERAL-1:0]),
+    .req_i      (end_ready & walk_vec),
     .advance_i  (1'b1),
     .gnt_o      (walk_end_gnt),
     .gnt_idx_o  (walk_end_idx_unused),
     .gnt_valid_o(walk_end_valid)
   );
 
-  if (NUM_VICTIMS > 1) begin : g_victim_end_arb
-    cha_rr_arb #(
-      .N(NUM_VICTIMS)
-    ) u_victim_end_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK]),
-      .advance_i  (1'b1),
-      .gnt_o      (victim_end_gnt),
-      .gnt_idx_o  (victim_end_idx),
-      .gnt_valid_o(victim_end_valid)
-    );
-  end else begin : g_victim_end_single
-    assign victim_end_gnt   = end_ready[NUM_TRACKERS-1:FIRST_VICTIM_TRK];
-    assign victim_end_idx   = '0;
-    assign victim_end_valid = end_ready[FIRST_VICTIM_TRK];
+  cha_rr_arb #(
+    .N(NUM_TRACKERS)
+  ) u_victim_end_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_i      (end_ready & victim_vec),
+    .advance_i  (1'b1),
+    .gnt_o      (victim_end_gnt),
+    .gnt_idx_o  (victim_end_idx_unused),
+    .gnt_valid_o(victim_end_valid)
+  );
+
+  // Slot of the granted victim, as an AND-OR over the one-hot grant
+  always_comb begin
+    victim_end_slot = '0;
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      victim_end_slot = victim_end_slot | ({VICTIM_W{victim_end_gnt[entry]}} &
+                                           entry_i[entry].victim_slot);
+    end
   end
 
-  always_comb begin
-    end_grant = end_ready & general_mask & ~walk_vec;
-    end_grant[NUM_GENERAL-1:0] = end_grant[NUM_GENERAL-1:0] | walk_end_gnt;
-    end_grant[NUM_TRACKERS-1:FIRST_VICTIM_TRK] = victim_end_gnt;
-  end
+  assign end_grant   = (end_ready & ~walk_vec & ~victim_vec) | walk_end_gnt | victim_end_gnt;
 
   assign end_grant_o = end_grant;
 
@@ -124,7 +123,7 @@ module cha_tracker_end
       walk_done_q <= walk_end_valid;
       victim_free_valid_q <= victim_end_valid;
       if (victim_end_valid) begin
-        victim_free_slot_q <= cha_victim_t'(victim_end_idx);
+        victim_free_slot_q <= victim_end_slot;
       end
     end
   end

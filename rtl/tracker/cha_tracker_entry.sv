@@ -3,9 +3,7 @@
 module cha_tracker_entry
   import cha_pkg::*;
   import cha_tracker_pkg::*;
-#(
-  parameter bit GENERAL = 1'b1
-) (
+(
   input logic clk,
   input logic rst_n,
 
@@ -23,6 +21,7 @@ module cha_tracker_entry
   input logic        victim_alloc_i,
   input logic        victim_snoop_i,
   input cha_port_t   victim_port_i,
+  input cha_victim_t victim_slot_i,
 
   // Victim search and wait
   input logic     search_done_i,
@@ -113,6 +112,8 @@ module cha_tracker_entry
     if (victim_alloc_i) begin
       entry_d = '0;
       entry_d.valid = 1'b1;
+      entry_d.victim = 1'b1;
+      entry_d.victim_slot = victim_slot_i;
       entry_d.victim_search = 1'b1;
       entry_d.victim_snoop = victim_snoop_i;
       entry_d.snoop_port = victim_port_i;
@@ -279,7 +280,7 @@ module cha_tracker_entry
     // whose data request is unsent is cancelled and copies only collected snoop
     // data, and a read-own whose data never left clears the region's ownership
     // with an evict lookup.
-    if (GENERAL && entry_q.valid && !entry_q.walk && requester_failed_i) begin
+    if (entry_q.valid && !entry_q.victim && !entry_q.walk && requester_failed_i) begin
       entry_d.orphan = 1'b1;
     end
     if (entry_d.orphan) begin

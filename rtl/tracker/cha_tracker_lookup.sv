@@ -36,24 +36,24 @@ module cha_tracker_lookup
   output logic                           lookup_load_new_o
 );
 
-  localparam int unsigned GENERAL_IDX_W = (NUM_GENERAL > 1) ? $clog2(NUM_GENERAL) : 1;
+  localparam int unsigned TRK_IDX_W = (NUM_TRACKERS > 1) ? $clog2(NUM_TRACKERS) : 1;
 
-  logic                            lookup_valid_q;
-  cha_lookup_t                     lookup_q;
-  logic                            lookup_room;
-  logic        [  NUM_GENERAL-1:0] lookup_pend_vec;
-  logic        [  NUM_GENERAL-1:0] lookup_gnt;
-  logic        [GENERAL_IDX_W-1:0] lookup_gnt_idx;
-  logic                            lookup_gnt_valid;
-  logic                            lookup_load_pend;
-  logic                            lookup_block;
-  logic                            lookup_load_new;
-  logic        [ NUM_TRACKERS-1:0] lookup_load;
-  cha_trk_t                        lookup_pick;
+  logic                           lookup_valid_q;
+  cha_lookup_t                    lookup_q;
+  logic                           lookup_room;
+  logic        [NUM_TRACKERS-1:0] lookup_pend_vec;
+  logic        [NUM_TRACKERS-1:0] lookup_gnt;
+  logic        [   TRK_IDX_W-1:0] lookup_gnt_idx;
+  logic                           lookup_gnt_valid;
+  logic                           lookup_load_pend;
+  logic                           lookup_block;
+  logic                           lookup_load_new;
+  logic        [NUM_TRACKERS-1:0] lookup_load;
+  cha_trk_t                       lookup_pick;
 
   // Send no lookup of an undecided request once its region has failed; it is dropped
   always_comb begin
-    for (int unsigned entry = 0; entry < NUM_GENERAL; entry++) begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
       lookup_pend_vec[entry] = entry_i[entry].lookup_pend &&
                                !(!entry_i[entry].decided && !entry_i[entry].walk &&
                                  (entry_i[entry].orphan || requester_failed_q_i[entry]));
@@ -69,7 +69,7 @@ module cha_tracker_lookup
   assign lookup_pick = cha_trk_t'(lookup_gnt_idx);
 
   cha_rr_arb #(
-    .N(NUM_GENERAL)
+    .N(NUM_TRACKERS)
   ) u_lookup_arb (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -82,7 +82,7 @@ module cha_tracker_lookup
 
   always_comb begin
     lookup_load = '0;
-    if (lookup_load_pend) lookup_load[NUM_GENERAL-1:0] = lookup_gnt;
+    if (lookup_load_pend) lookup_load = lookup_gnt;
     if (lookup_load_new) lookup_load = insert_onehot_i;
   end
 

@@ -37,11 +37,13 @@ package cha_tracker_pkg;
     logic             evict_pend;
     logic             evict_busy;
     logic             done;
+    logic             victim;
     logic             victim_search;
     logic             victim_wait;
     logic             victim_snoop;
     cha_trk_t         next;
     cha_victim_t      park_slot;
+    cha_victim_t      victim_slot;
     cha_port_t        snoop_port;
     cha_grant_e       grant;
     logic [BEATS-1:0] beats;
@@ -53,6 +55,16 @@ package cha_tracker_pkg;
     cha_trk_t index;
     index = '0;
     for (int entry = NUM_TRACKERS - 1; entry >= 0; entry--) begin
+      if (vector[entry]) index = cha_trk_t'(entry);
+    end
+    return index;
+  endfunction
+
+  // Highest set bit of a tracker vector, zero if none
+  function automatic cha_trk_t last_set(logic [NUM_TRACKERS-1:0] vector);
+    cha_trk_t index;
+    index = '0;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
       if (vector[entry]) index = cha_trk_t'(entry);
     end
     return index;

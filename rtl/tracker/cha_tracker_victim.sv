@@ -7,10 +7,10 @@ module cha_tracker_victim
   input logic clk,
   input logic rst_n,
 
-  // Victim records from the filter
-  input logic        sf_trk_vic_valid_c6_i,
-  input cha_victim_t sf_trk_vic_slot_c6_i,
-  input cha_line_t   sf_trk_vic_line_c6_i,
+  // Victim start
+  input logic      victim_start_i,
+  input cha_trk_t  victim_idx_i,
+  input cha_line_t victim_line_i,
 
   // Entry state and lines
   input cha_trk_entry_t [NUM_TRACKERS-1:0] entry_i,
@@ -23,16 +23,13 @@ module cha_tracker_victim
   output logic     [NUM_TRACKERS-1:0] victim_release_o
 );
 
-  logic                           search_valid_q;
-  cha_victim_t                    search_slot_q;
-  cha_line_t                      search_line_q;
-  logic        [NUM_TRACKERS-1:0] search_match;
-  logic        [NUM_TRACKERS-1:0] general_mask;
-  logic        [NUM_TRACKERS-1:0] done_vec;
+  logic                         search_valid_q;
+  cha_trk_t                     search_idx_q;
+  cha_line_t                    search_line_q;
+  logic      [NUM_TRACKERS-1:0] search_match;
+  logic      [NUM_TRACKERS-1:0] done_vec;
 
   always_comb begin
-    general_mask = '0;
-    general_mask[NUM_GENERAL-1:0] = '1;
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
       done_vec[entry] = entry_i[entry].done;
     end
@@ -41,28 +38,28 @@ module cha_tracker_victim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_valid_q <= 1'b0;
-      search_slot_q  <= '0;
+      search_idx_q   <= '0;
     end else begin
-      search_valid_q <= sf_trk_vic_valid_c6_i;
-      if (sf_trk_vic_valid_c6_i) begin
-        search_slot_q <= sf_trk_vic_slot_c6_i;
+      search_valid_q <= victim_start_i;
+      if (victim_start_i) begin
+        search_idx_q <= victim_idx_i;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sf_trk_vic_valid_c6_i) begin
-      search_line_q <= sf_trk_vic_line_c6_i;
+    if (victim_start_i) begin
+      search_line_q <= victim_line_i;
     end
   end
 
-  // Find the decided transaction on the victim line, one cycle after the record
+  // Find the decided transaction on the victim line, one cycle after the start
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      search_match[entry] = search_valid_q && general_mask[entry] && entry_i[entry].valid &&
+      search_match[entry] = search_valid_q && !entry_i[entry].victim && entry_i[entry].valid &&
                             entry_i[entry].listed && entry_i[entry].decided && !entry_i[entry].done &&
                             (line_i[entry] == search_line_q);
-      search_done_o[entry] = search_valid_q && (FIRST_VICTIM_TRK + 32'(search_slot_q) == entry);
+      search_done_o[entry] = search_valid_q && (search_idx_q == cha_trk_t'(entry));
     end
   end
 
