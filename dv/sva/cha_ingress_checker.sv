@@ -32,7 +32,9 @@ module cha_ingress_checker
     input logic                                                    dbuf_ing_wr_ready_q_i,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
-    input logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc_i,
+    input cha_trk_t                                                trk_ing_alloc_idx_c2_i,
+    input logic              [ NUM_TRACKERS-1:0]                   trk_ing_no_requester_i,
+    input logic              [ NUM_TRACKERS-1:0][    TXN_ID_W-1:0] ing_mem_txn_id_o,
     input logic              [ING_ERR_LANES-1:0]                   ing_err_valid_o,
     // verilator lint_off UNUSEDSIGNAL
     input cha_err_rec_t      [ING_ERR_LANES-1:0]                   ing_err_o,
@@ -102,21 +104,38 @@ module cha_ingress_checker
     end
   end
 
-  // Every handed-over request that the tracker keeps allocates one general entry a cycle later
-  logic handed_q;
+  // The transaction ID of a handed-over request is kept at the entry that the tracker
+  // reports in the handover cycle, and an entry started without a requester reads 0
+  logic                        handed_q;
+  cha_trk_t                    handed_idx_q;
+  logic     [    TXN_ID_W-1:0] handed_txn_id_q;
+  logic     [NUM_TRACKERS-1:0] no_requester_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       handed_q <= 1'b0;
+      no_requester_q <= '0;
     end else begin
-      handed_q <= ing_trk_req_valid_c2_o && trk_ing_req_ready_c2_i
-          && ((ing_trk_req_c2_o.port >= cha_port_t'(NUM_REGIONS))
-          || (rcm_ing_state_i[REGION_W'(ing_trk_req_c2_o.port)] != REGION_FAILED));
+      handed_q <= ing_trk_req_valid_c2_o && trk_ing_req_ready_c2_i;
+      no_requester_q <= trk_ing_no_requester_i;
     end
   end
 
+  always_ff @(posedge clk) begin
+    handed_idx_q <= trk_ing_alloc_idx_c2_i;
+    handed_txn_id_q <= ing_trk_req_c2_o.txn_id;
+  end
+
   a_alloc_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) handed_q |-> $onehot(trk_ing_alloc_i));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handed_q |-> (ing_mem_txn_id_o[handed_idx_q] == handed_txn_id_q));
+
+  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_no_requester
+    a_no_requester_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      no_requester_q[trk] && !(handed_q && (handed_idx_q == cha_trk_t'(trk))) |->
+        (ing_mem_txn_id_o[trk] == '0));
+  end
 
   // Responses name a tracker that exists
   a_rsp_port :

@@ -36,7 +36,8 @@ module cha_ingress
     input  cha_port_t         [ NUM_TRACKERS-1:0]                   trk_ing_dat_port_i,
     input  logic              [ NUM_TRACKERS-1:0]                   snp_ing_dat_expect_i,
     input  cha_port_t         [ NUM_TRACKERS-1:0]                   snp_ing_dat_port_i,
-    input  logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc_i,
+    input  cha_trk_t                                                trk_ing_alloc_idx_c2_i,
+    input  logic              [ NUM_TRACKERS-1:0]                   trk_ing_no_requester_i,
     output logic              [ NUM_TRACKERS-1:0][    TXN_ID_W-1:0] ing_mem_txn_id_o,
     output logic              [ING_ERR_LANES-1:0]                   ing_err_valid_o,
     output cha_err_rec_t      [ING_ERR_LANES-1:0]                   ing_err_o
@@ -119,10 +120,6 @@ module cha_ingress
   // verilator lint_on UNUSEDSIGNAL
   logic                                          dat_valid_q;
   cha_dbuf_wr_t                                  dat_q;
-
-  // Requester transaction IDs
-  logic                                          handed_q;
-  logic         [    TXN_ID_W-1:0]               handed_txn_id_q;
 
   // Request check, applied to the head of each source
   function automatic logic line_in_window(cha_line_t line, cha_window_t window);
@@ -493,38 +490,23 @@ module cha_ingress
     end
   end
 
-  // Keep the transaction ID of the request in each general tracker
-  // The tracker does not show which entry it allocated, so the ID of a request handed over in one
-  // cycle is written to the general entry whose data buffer clear pulses in the next. A clear
-  // pulse without a handed-over request is a walk transaction, which has no requester.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      handed_q <= 1'b0;
-    end else begin
-      handed_q <= req_valid_c2_q && trk_ing_req_ready_c2_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_valid_c2_q && trk_ing_req_ready_c2_i) handed_txn_id_q <= req_c2_q.txn_id;
-  end
-
+  // Keep the transaction ID of the request in each tracker entry, written in the handover
+  // cycle at the entry the tracker reports. Walk and victim entries have no requester.
   for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_txn_id
-    if (trk < NUM_GENERAL) begin : g_general
-      logic [TXN_ID_W-1:0] txn_id_q;
+    logic [TXN_ID_W-1:0] txn_id_q;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          txn_id_q <= '0;
-        end else if (trk_ing_alloc_i[trk]) begin
-          txn_id_q <= handed_q ? handed_txn_id_q : '0;
-        end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        txn_id_q <= '0;
+      end else if (req_valid_c2_q && trk_ing_req_ready_c2_i &&
+                   (trk_ing_alloc_idx_c2_i == cha_trk_t'(trk))) begin
+        txn_id_q <= req_c2_q.txn_id;
+      end else if (trk_ing_no_requester_i[trk]) begin
+        txn_id_q <= '0;
       end
-
-      assign ing_mem_txn_id_o[trk] = txn_id_q;
-    end else begin : g_victim
-      assign ing_mem_txn_id_o[trk] = '0;
     end
+
+    assign ing_mem_txn_id_o[trk] = txn_id_q;
   end
 
 endmodule

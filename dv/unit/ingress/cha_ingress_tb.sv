@@ -48,7 +48,8 @@ module cha_ingress_tb;
   cha_port_t         [ NUM_TRACKERS-1:0]                   trk_ing_dat_port;
   logic              [ NUM_TRACKERS-1:0]                   snp_ing_dat_expect;
   cha_port_t         [ NUM_TRACKERS-1:0]                   snp_ing_dat_port;
-  logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc;
+  cha_trk_t                                                trk_ing_alloc_idx;
+  logic              [ NUM_TRACKERS-1:0]                   trk_ing_no_requester;
   logic              [ NUM_TRACKERS-1:0][    TXN_ID_W-1:0] ing_mem_txn_id;
   logic              [ING_ERR_LANES-1:0]                   ing_err_valid;
   cha_err_rec_t      [ING_ERR_LANES-1:0]                   ing_err;
@@ -87,7 +88,8 @@ module cha_ingress_tb;
       .trk_ing_dat_port_i     (trk_ing_dat_port),
       .snp_ing_dat_expect_i   (snp_ing_dat_expect),
       .snp_ing_dat_port_i     (snp_ing_dat_port),
-      .trk_ing_alloc_i        (trk_ing_alloc),
+      .trk_ing_alloc_idx_c2_i (trk_ing_alloc_idx),
+      .trk_ing_no_requester_i (trk_ing_no_requester),
       .ing_mem_txn_id_o       (ing_mem_txn_id),
       .ing_err_valid_o        (ing_err_valid),
       .ing_err_o              (ing_err)
@@ -264,32 +266,49 @@ module cha_ingress_tb;
     return port;
   endfunction
 
-  // Tracker allocation: a handed-over request takes a random general entry in the next cycle
+  // Tracker allocation: the tracker shows a random entry for the request handed over in
+  // each cycle, and now and then starts a walk or victim entry that has no requester
   always @(posedge clk) begin
     int entry;
+    int other;
     logic [TXN_ID_W-1:0] txn_id;
     bit handed;
-    bit handed_failed;
     handed = rst_n && ing_trk_req_valid_c2 && trk_ing_req_ready_c2;
-    handed_failed = (ing_trk_req_c2.port < cha_port_t'(NUM_REGIONS))
-        && (rcm_state[ing_trk_req_c2.port] == REGION_FAILED);
+    entry  = trk_ing_alloc_idx;
+    other  = -1;
+    for (int trk = 0; trk < NUM_TRACKERS; trk++) if (trk_ing_no_requester[trk]) other = trk;
     txn_id = ing_trk_req_c2.txn_id;
-    #1;
-    trk_ing_alloc = '0;
-    if (handed && tracker_alloc && !handed_failed) begin
-      entry = $urandom_range(NUM_GENERAL - 1);
-      trk_ing_alloc[entry] = 1'b1;
+    if (handed && tracker_alloc) begin
       fork
         automatic int e = entry;
         automatic logic [TXN_ID_W-1:0] t = txn_id;
         begin
-          @(posedge clk);
           #1;
           alloc_checks++;
           check(ing_mem_txn_id[e] == t, $sformatf(
                 "tracker %0d holds transaction ID %0d, expected %0d", e, ing_mem_txn_id[e], t));
         end
       join_none
+    end
+    if (other >= 0) begin
+      fork
+        automatic int e = other;
+        begin
+          #1;
+          check(ing_mem_txn_id[e] == '0, $sformatf(
+                "tracker %0d started without a requester holds transaction ID %0d",
+                e,
+                ing_mem_txn_id[e]
+                ));
+        end
+      join_none
+    end
+    #1;
+    trk_ing_alloc_idx = cha_trk_t'($urandom_range(NUM_TRACKERS - 1));
+    trk_ing_no_requester = '0;
+    if ($urandom_range(3) == 0) begin
+      other = $urandom_range(NUM_TRACKERS - 1);
+      if (other != int'(trk_ing_alloc_idx)) trk_ing_no_requester[other] = 1'b1;
     end
   end
 
@@ -802,7 +821,8 @@ module cha_ingress_tb;
     tracker_takes = 0;
     tracker_alloc = 1'b1;
     alloc_checks = 0;
-    trk_ing_alloc = '0;
+    trk_ing_alloc_idx = '0;
+    trk_ing_no_requester = '0;
     host_takes = 0;
     cycles_busy = 0;
     for (int port = 0; port < NUM_PORTS; port++) taken_per_port[port] = 0;
