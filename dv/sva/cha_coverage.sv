@@ -243,7 +243,7 @@ module cha_coverage
   covergroup cg_memory_read;
     cp_reads: coverpoint sample_reads {
       bins fewer = {[1 : MEM_READS - 1]};
-      bins every_general_tracker = {NUM_GENERAL};
+      bins request_limit = {REQUEST_LIMIT};
       bins all = {MEM_READS};
     }
   endgroup

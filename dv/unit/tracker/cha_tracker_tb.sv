@@ -60,6 +60,8 @@ module cha_tracker_tb;
   // One victim tracker as the neighbours see it
   class victim_c;
     int unsigned slot;
+    int unsigned trk;
+    int unsigned made_cycle;
     int unsigned line_index;
     bit          snoop;
     cha_port_t   snoop_port;
@@ -93,6 +95,8 @@ module cha_tracker_tb;
   logic                                ing_trk_req_valid_c2;
   cha_ing_req_t                        ing_trk_req_c2;
   logic                                trk_ing_req_ready_c2;
+  cha_trk_t                            trk_ing_alloc_idx_c2;
+  logic             [NUM_TRACKERS-1:0] trk_ing_no_requester;
   logic                                ing_trk_rsp_valid_q;
   cha_ing_rsp_t                        ing_trk_rsp_q;
   logic             [NUM_TRACKERS-1:0] trk_ing_dat_expect;
@@ -150,6 +154,8 @@ module cha_tracker_tb;
     .ing_trk_req_valid_c2_i   (ing_trk_req_valid_c2),
     .ing_trk_req_c2_i         (ing_trk_req_c2),
     .trk_ing_req_ready_c2_o   (trk_ing_req_ready_c2),
+    .trk_ing_alloc_idx_c2_o   (trk_ing_alloc_idx_c2),
+    .trk_ing_no_requester_o   (trk_ing_no_requester),
     .ing_trk_rsp_valid_q_i    (ing_trk_rsp_valid_q),
     .ing_trk_rsp_q_i          (ing_trk_rsp_q),
     .trk_ing_dat_expect_o     (trk_ing_dat_expect),
@@ -203,69 +209,75 @@ module cha_tracker_tb;
   );
 
   // Model state
-  int unsigned cycle;
-  int unsigned errors;
-  int unsigned next_id;
-  int unsigned issued_requests;
-  cha_line_t   lines              [   NUM_LINES];
-  txn_c        line_queue         [   NUM_LINES] [$];
-  txn_c        line_last          [   NUM_LINES];
-  txn_c        error_queue        [           $];
-  txn_c        trk_owner          [NUM_TRACKERS];
-  txn_c        all_txns           [           $];
-  victim_c     victims            [ NUM_VICTIMS];
-  int unsigned victim_free_cycle  [ NUM_VICTIMS];
-  bit          read_issued        [NUM_TRACKERS];
-  txn_c        ing_pending;
-  txn_c        alloc_pending;
-  txn_c        walk_pending;
-  event_t      decision_pipe      [           $];
-  event_t      wake_events        [           $];
-  event_t      snoop_events       [           $];
-  event_t      read_events        [           $];
-  event_t      write_events       [           $];
-  event_t      beat_events        [           $];
-  event_t      ack_events         [           $];
-  event_t      take_events        [           $];
-  int unsigned bogus_acks;
-  int unsigned error_records;
-  int unsigned walks_spawned;
-  int unsigned walk_done_pulses;
-  int unsigned walks_complete;
-  int unsigned clear_pulses;
-  int unsigned allocations;
-  bit          read_held;
-  bit          traffic_on;
-  int unsigned failed_region;
-  int unsigned fail_end;
-  int unsigned last_progress;
-  int unsigned completed;
+  int unsigned                    cycle;
+  int unsigned                    errors;
+  int unsigned                    next_id;
+  int unsigned                    issued_requests;
+  cha_line_t                      lines              [   NUM_LINES];
+  txn_c                           line_queue         [   NUM_LINES] [$];
+  txn_c                           line_last          [   NUM_LINES];
+  txn_c                           error_queue        [           $];
+  txn_c                           trk_owner          [NUM_TRACKERS];
+  txn_c                           all_txns           [           $];
+  victim_c                        victims            [ NUM_VICTIMS];
+  victim_c                        victim_of_trk      [NUM_TRACKERS];
+  victim_c                        victims_unstarted  [           $];
+  int unsigned                    alloc_pending_idx;
+  bit                             alloc_pending_walk;
+  logic        [NUM_TRACKERS-1:0] no_requester_prev;
+  int unsigned                    victims_late;
+  int unsigned                    victim_free_cycle  [ NUM_VICTIMS];
+  bit                             read_issued        [NUM_TRACKERS];
+  txn_c                           ing_pending;
+  txn_c                           alloc_pending;
+  txn_c                           walk_pending;
+  event_t                         decision_pipe      [           $];
+  event_t                         wake_events        [           $];
+  event_t                         snoop_events       [           $];
+  event_t                         read_events        [           $];
+  event_t                         write_events       [           $];
+  event_t                         beat_events        [           $];
+  event_t                         ack_events         [           $];
+  event_t                         take_events        [           $];
+  int unsigned                    bogus_acks;
+  int unsigned                    error_records;
+  int unsigned                    walks_spawned;
+  int unsigned                    walk_done_pulses;
+  int unsigned                    walks_complete;
+  int unsigned                    clear_pulses;
+  int unsigned                    allocations;
+  bit                             read_held;
+  bit                             traffic_on;
+  int unsigned                    failed_region;
+  int unsigned                    fail_end;
+  int unsigned                    last_progress;
+  int unsigned                    completed;
 
   // Coverage counts
-  int unsigned count_conflict;
-  int unsigned count_park;
-  int unsigned count_park_race;
-  int unsigned count_alloc_wait;
-  int unsigned count_wake_same;
-  int unsigned count_replay;
-  int unsigned count_victim;
-  int unsigned count_victim_wait;
-  int unsigned count_fast_read;
-  int unsigned count_dirty;
-  int unsigned count_error_req;
-  int unsigned max_replay_wait;
-  int unsigned count_failures;
-  int unsigned count_orphans;
-  int unsigned count_lost;
-  int unsigned count_orphan_read;
-  int unsigned count_dropped;
-  int unsigned count_slot_poison;
-  int unsigned count_ack_lost;
-  int unsigned count_in_flight;
-  int unsigned count_evict;
-  int unsigned count_cancel;
-  int unsigned count_untaken;
-  int unsigned count_rewrite_wait;
+  int unsigned                    count_conflict;
+  int unsigned                    count_park;
+  int unsigned                    count_park_race;
+  int unsigned                    count_alloc_wait;
+  int unsigned                    count_wake_same;
+  int unsigned                    count_replay;
+  int unsigned                    count_victim;
+  int unsigned                    count_victim_wait;
+  int unsigned                    count_fast_read;
+  int unsigned                    count_dirty;
+  int unsigned                    count_error_req;
+  int unsigned                    max_replay_wait;
+  int unsigned                    count_failures;
+  int unsigned                    count_orphans;
+  int unsigned                    count_lost;
+  int unsigned                    count_orphan_read;
+  int unsigned                    count_dropped;
+  int unsigned                    count_slot_poison;
+  int unsigned                    count_ack_lost;
+  int unsigned                    count_in_flight;
+  int unsigned                    count_evict;
+  int unsigned                    count_cancel;
+  int unsigned                    count_untaken;
+  int unsigned                    count_rewrite_wait;
 
   function automatic void fail(string message);
     errors++;
@@ -554,8 +566,8 @@ module cha_tracker_tb;
       item = write_events.pop_front();
       mem_trk_wr_done_valid = 1'b1;
       mem_trk_wr_done_slot = cha_trk_t'(item.trk);
-      if (item.trk >= FIRST_VICTIM_TRK) begin
-        victims[item.trk-FIRST_VICTIM_TRK].write_done = 1'b1;
+      if (victim_of_trk[item.trk] != null) begin
+        victim_of_trk[item.trk].write_done = 1'b1;
       end else if (trk_owner[item.trk].rewrite_owed) begin
         trk_owner[item.trk].rewrite_owed = 1'b0;
         trk_owner[item.trk].write_sent   = 1'b0;
@@ -611,11 +623,16 @@ module cha_tracker_tb;
       trk_owner[item.trk].ack_sent = 1'b1;
       update_complete(trk_owner[item.trk]);
     end else if (traffic_on && chance(1)) begin
-      ing_trk_rsp_valid_q = 1'b1;
-      ing_trk_rsp_q.opcode = chance(50) ? RSP_ACK : RSP_COMP;
-      ing_trk_rsp_q.trk = cha_trk_t'(FIRST_VICTIM_TRK + $urandom_range(NUM_VICTIMS - 1));
-      ing_trk_rsp_q.port = cha_port_t'($urandom_range(NUM_PORTS - 1));
-      bogus_acks++;
+      // Aim the unexpected response at an entry that holds a victim, which expects none
+      for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+        if (victim_of_trk[entry] != null && !ing_trk_rsp_valid_q && chance(50)) begin
+          ing_trk_rsp_valid_q = 1'b1;
+          ing_trk_rsp_q.opcode = chance(50) ? RSP_ACK : RSP_COMP;
+          ing_trk_rsp_q.trk = cha_trk_t'(entry);
+          ing_trk_rsp_q.port = cha_port_t'($urandom_range(NUM_PORTS - 1));
+          bogus_acks++;
+        end
+      end
     end
 
   endtask
@@ -701,6 +718,9 @@ module cha_tracker_tb;
             victim.snoop_port = cha_port_t'(sf_trk_vic_c6.owner);
           end
           victims[slot] = victim;
+          victim.trk = NONE;
+          victim.made_cycle = cycle;
+          victims_unstarted.push_back(victim);
           count_victim++;
         end
       end
@@ -720,10 +740,10 @@ module cha_tracker_tb;
   endfunction
 
   task automatic snoop_answered(int unsigned trk, bit dirty, bit lost);
-    if (trk >= FIRST_VICTIM_TRK) begin
-      victims[trk-FIRST_VICTIM_TRK].snoop_done = 1'b1;
-      victims[trk-FIRST_VICTIM_TRK].dirty = dirty;
-      victims[trk-FIRST_VICTIM_TRK].lost = lost;
+    if (victim_of_trk[trk] != null) begin
+      victim_of_trk[trk].snoop_done = 1'b1;
+      victim_of_trk[trk].dirty = dirty;
+      victim_of_trk[trk].lost = lost;
     end else begin
       trk_owner[trk].snoop_done = 1'b1;
       trk_owner[trk].dirty = dirty;
@@ -873,15 +893,32 @@ module cha_tracker_tb;
     int unsigned line_index;
     bit expect_fast;
 
-    // Slot clears name the tracker of the request taken in the cycle before
+    // Slot clears name the entry of the request or walk taken in the cycle before, and the
+    // entry of a victim started then, in the order the victims were made
     txn = null;
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
       if (trk_dbuf_clear[entry]) begin
         clear_pulses++;
         if (read_issued[entry]) fail($sformatf("slot %0d cleared with a read outstanding", entry));
-        if (entry < NUM_GENERAL) begin
-          if (txn != null || alloc_pending == null)
+        if (alloc_pending == null || entry != alloc_pending_idx) begin
+          if (victims_unstarted.size() == 0) begin
             fail($sformatf("unexpected clear of slot %0d", entry));
+          end else begin
+            victim = victims_unstarted.pop_front();
+            if (victim_of_trk[entry] != null || (trk_owner[entry] != null && !trk_owner[entry].complete &&
+                                                 !(trk_owner[entry].orphan && !trk_owner[entry].decided)))
+              fail($sformatf("victim started on entry %0d, which is in use", entry));
+            if (!no_requester_prev[entry])
+              fail($sformatf("victim start on %0d not reported", entry));
+            if (victims[victim.slot] != victim) fail("victim started after its slot was freed");
+            victim.trk = entry;
+            victim_of_trk[entry] = victim;
+            if (victim.made_cycle + 1 < cycle) victims_late++;
+          end
+        end else begin
+          if (txn != null) fail($sformatf("unexpected clear of slot %0d", entry));
+          if (no_requester_prev[entry] != alloc_pending_walk)
+            fail($sformatf("entry %0d reported with the wrong requester flag", entry));
           txn = alloc_pending;
           if (trk_owner[entry] != null && !trk_owner[entry].complete) begin
             if (trk_owner[entry].orphan && !trk_owner[entry].decided) begin
@@ -898,6 +935,7 @@ module cha_tracker_tb;
     end
     if (alloc_pending != null && txn == null) fail("request taken without a slot clear");
     alloc_pending = null;
+    no_requester_prev = trk_ing_no_requester;
 
     // Requests and spawns taken
     if (ing_trk_req_valid_c2 && trk_ing_req_ready_c2) begin
@@ -909,6 +947,9 @@ module cha_tracker_tb;
       end else begin
         allocations++;
         alloc_pending = ing_pending;
+        alloc_pending_idx = trk_ing_alloc_idx_c2;
+        alloc_pending_walk = 1'b0;
+        if (trk_ing_alloc_idx_c2 != dut.alloc_idx_q) fail("allocation index differs from the pick");
         if (ing_pending.error_req) begin
           error_queue.push_back(ing_pending);
           count_error_req++;
@@ -922,6 +963,8 @@ module cha_tracker_tb;
     if (walk_trk_spawn_valid && trk_walk_spawn_ready) begin
       allocations++;
       alloc_pending = walk_pending;
+      alloc_pending_idx = dut.alloc_idx_q;
+      alloc_pending_walk = 1'b1;
       line_queue[walk_pending.line_index].push_back(walk_pending);
       all_txns.push_back(walk_pending);
       walks_spawned++;
@@ -1019,9 +1062,9 @@ module cha_tracker_tb;
                       !sf_trk_dec_c6.alloc_wait && sf_trk_dec_c6.trk == cha_trk_t'(entry)) ||
                      snp_trk_lost[entry];
       allow_pulse = expect_pulse;
-      if (entry >= FIRST_VICTIM_TRK) begin
-        victim = victims[entry-FIRST_VICTIM_TRK];
-        if (victim != null && victim.fail_seen && !victim.snoop_sent) allow_pulse = 1'b1;
+      if (victim_of_trk[entry] != null) begin
+        victim = victim_of_trk[entry];
+        if (victim.fail_seen && !victim.snoop_sent) allow_pulse = 1'b1;
         if (trk_dbuf_poison[entry] && victim != null) victim.slot_poisoned = 1'b1;
       end else begin
         txn = trk_owner[entry];
@@ -1052,9 +1095,9 @@ module cha_tracker_tb;
       trk = trk_snp_cmd.trk;
       if (!snp_trk_port_ready[trk_snp_cmd.port]) fail("snoop to a port without room");
       if (rcm_trk_failed_port(trk_snp_cmd.port)) fail("snoop to a failed region");
-      if (trk >= FIRST_VICTIM_TRK) begin
-        victim = victims[trk-FIRST_VICTIM_TRK];
-        if (victim == null || !victim.snoop || victim.snoop_sent) begin
+      if (victim_of_trk[trk] != null) begin
+        victim = victim_of_trk[trk];
+        if (!victim.snoop || victim.snoop_sent) begin
           fail($sformatf("unexpected snoop from victim tracker %0d", trk));
         end else begin
           if (victim.blocker != null && !victim.blocker.complete) begin
@@ -1102,9 +1145,9 @@ module cha_tracker_tb;
     // Memory writes
     if (trk_mem_wr_valid && mem_trk_wr_ready) begin
       trk = trk_mem_wr.slot;
-      if (trk >= FIRST_VICTIM_TRK) begin
-        victim = victims[trk-FIRST_VICTIM_TRK];
-        if (victim != null && !victim.snoop_sent && victim.fail_seen && victim.slot_poisoned) begin
+      if (victim_of_trk[trk] != null) begin
+        victim = victim_of_trk[trk];
+        if (!victim.snoop_sent && victim.fail_seen && victim.slot_poisoned) begin
           victim.snoop_done = 1'b1;
           victim.lost = 1'b1;
           count_lost++;
@@ -1168,6 +1211,8 @@ module cha_tracker_tb;
           fail("victim slot freed before its write");
         if (victim.blocker != null && !victim.blocker.complete)
           fail("victim freed before its blocker");
+        if (victim.trk == NONE) fail("victim slot freed before the victim started");
+        else victim_of_trk[victim.trk] = null;
         for (int unsigned index = 0; index < all_txns.size(); index++) begin
           if (all_txns[index].parked && all_txns[index].park_slot == trk_sf_vic_free_slot_q) begin
             allow_replay(all_txns[index]);
@@ -1375,6 +1420,8 @@ module cha_tracker_tb;
       lines[index] = cha_line_t'({$urandom(), $urandom()});
     end
     for (int unsigned slot = 0; slot < NUM_VICTIMS; slot++) victim_free_cycle[slot] = 0;
+    victims_late = 0;
+    no_requester_prev = '0;
     failed_region = NONE;
     last_progress = 0;
 
@@ -1413,6 +1460,8 @@ module cha_tracker_tb;
     for (int unsigned slot = 0; slot < NUM_VICTIMS; slot++) begin
       if (victims[slot] != null) fail($sformatf("victim slot %0d never freed", slot));
     end
+    if (victims_unstarted.size() != 0)
+      fail($sformatf("%0d victims never started", victims_unstarted.size()));
     if (walk_done_pulses != walks_spawned) begin
       fail($sformatf("%0d walk done pulses for %0d walks", walk_done_pulses, walks_spawned));
     end
@@ -1433,8 +1482,9 @@ module cha_tracker_tb;
              count_conflict, count_error_req, walks_spawned);
     $display("parks %0d (race %0d), alloc waits %0d (wake with decision %0d), replays %0d",
              count_park, count_park_race, count_alloc_wait, count_wake_same, count_replay);
-    $display("victims %0d (waiting %0d), fast reads %0d, dirty answers %0d, bad responses %0d",
-             count_victim, count_victim_wait, count_fast_read, count_dirty, bogus_acks);
+    $display(
+      "victims %0d (waiting %0d, started late %0d), fast reads %0d, dirty answers %0d, bad responses %0d",
+      count_victim, count_victim_wait, victims_late, count_fast_read, count_dirty, bogus_acks);
     $display("longest wait from wake to lookup %0d cycles", max_replay_wait);
     $display("region failures %0d, orphaned requests %0d (with a read %0d), lost answers %0d",
              count_failures, count_orphans, count_orphan_read, count_lost);
