@@ -1,9 +1,10 @@
 // Filter victim and overflow tests
 
-  // The victim bound: a slot hold time of at most 512 cycles, times the FIFO wait in
-  // slot hold times plus one for a request whose own line is a victim
-  localparam int unsigned SLOT_HOLD_LIMIT = 512;
-  localparam int unsigned FIFO_HOLD_TIMES = (NUM_GENERAL + NUM_VICTIMS - 1) / NUM_VICTIMS;
+  // The victim bound: a slot hold time of at most a start wait of one run time plus a
+  // cycle and a run time of 1,000 cycles, times the FIFO wait in slot hold times plus one for
+  // a request whose own line is a victim
+  localparam int unsigned SLOT_HOLD_LIMIT = 2 * 1000 + 1;
+  localparam int unsigned FIFO_HOLD_TIMES = (REQUEST_LIMIT + NUM_VICTIMS - 1) / NUM_VICTIMS;
   localparam int unsigned VICTIM_WAIT_LIMIT = (FIFO_HOLD_TIMES + 1) * SLOT_HOLD_LIMIT;
 
   // Backpressure on every channel within the requester behaviour under which the
@@ -19,6 +20,12 @@
     end
     u_memory.stall_max = 4;
     u_memory.read_jitter = 0;
+  endfunction
+
+  // Check the victim bound inside the home while the test keeps its conditions
+  function automatic void victim_bound_check(bit on);
+    u_dut.u_tracker.u_cha_victim_wait_checker.bound_on = on;
+    note($sformatf("victim bound checked inside the home: %0d", on));
   endfunction
 
   function automatic int unsigned lines_held_now();
@@ -99,6 +106,7 @@
     end
     u_monitor.census_on = 1;
     u_monitor.wait_reset();
+    victim_bound_check(1);
 
     // The filter counts as full once an eighth of its lines have been victims
     note("filling the filter");
@@ -345,8 +353,8 @@
 
   // A read-own of a line one lookup behind the allocation that makes the line a victim.
   // The victim is not chosen from the ports, so every way of the set is tried in turn as
-  // the target, at three spacings. A round whose target was recalled by a victim tracker
-  // (numbered from FIRST_VICTIM_TRK) had its target as the victim.
+  // the target, at three spacings. A round whose target was recalled by a tracker other
+  // than the one that granted it to region 0 had its target as the victim.
   task automatic test_victim_back_to_back();
     localparam longint unsigned BASE = 'h300000;
     localparam int unsigned GAPS = 3;
@@ -386,7 +394,8 @@
       wait_idle($sformatf("round %0d", round));
       recalls = recalls_of(1, ways);
       victim_recall = region[1].last_snoop_trk.exists(target) &&
-          region[1].last_snoop_trk[target] >= FIRST_VICTIM_TRK;
+          region[0].last_grant_trk.exists(target) &&
+          region[1].last_snoop_trk[target] != region[0].last_grant_trk[target];
       if (trace_rounds)
         note($sformatf("round %0d: %0d recalls, target recalled as a victim %0d", round, recalls,
                        victim_recall));
@@ -429,10 +438,10 @@
   // while the host answers within 16 cycles.
   task automatic test_victim_fifo_wait();
     localparam longint unsigned BASE = 'h400000;
-    localparam int unsigned BURST = 2 * NUM_GENERAL + 8;
+    localparam int unsigned BURST = 2 * REQUEST_LIMIT + 8;
     localparam int unsigned SETS = (2 * BURST < SF_SETS) ? 2 * BURST : SF_SETS;
     localparam int unsigned HOLD_CYCLES = 1000;
-    localparam int unsigned FIFO_COVER = (NUM_GENERAL < NUM_VICTIMS) ? NUM_GENERAL : NUM_VICTIMS;
+    localparam int unsigned FIFO_COVER = (REQUEST_LIMIT < NUM_VICTIMS) ? REQUEST_LIMIT : NUM_VICTIMS;
     longint unsigned taken_before;
     longint unsigned taken;
     int unsigned closed_run;
@@ -465,6 +474,7 @@
     host.delay_min[KIND_SNOOP] = 16;
     host.delay_max[KIND_SNOOP] = 16;
     u_monitor.wait_reset();
+    victim_bound_check(1);
     for (int i = 0; i < BURST; i++) begin
       if (i % 2 == 0) host_do(OP_READ_SHARED, burst[0][i]);
       else region_do((i / 2) % NUM_REGIONS, OP_READ_OWN, burst[0][i]);
@@ -489,6 +499,7 @@
          BURST,
          HOLD_CYCLES
          ));
+    victim_bound_check(0);
     host.delay_min[KIND_SNOOP] = 0;
     host.delay_max[KIND_SNOOP] = 0;
     host.set_hold(KIND_SNOOP, 1);
@@ -512,8 +523,8 @@
       if (i % 2 == 0 && host.state_of(burst[1][i]) != HOST_I) answered++;
       if (i % 2 == 1 && region[(i/2)%NUM_REGIONS].state_of(burst[1][i]) != OWN_I) answered++;
     end
-    // The host port stays closed only while no general tracker is free, and with only
-    // allocations in flight every general tracker then waits for a slot
+    // The host port stays closed only while requests hold every entry they may, and with
+    // only allocations in flight each of them then waits for a slot
     taken = host_accepts;
     for (int r = 0; r < NUM_REGIONS; r++) taken += region[r].credit_pulses;
     taken -= taken_before;
@@ -528,7 +539,7 @@
          "host port closed with a request presented for the last %0d cycles of the hold",
          closed_run
          ));
-    waiting_for_slot = (closed_run >= HOLD_CYCLES / 2) ? NUM_GENERAL : 0;
+    waiting_for_slot = (closed_run >= HOLD_CYCLES / 2) ? REQUEST_LIMIT : 0;
     measure("alloc_fifo_waiting", real'(waiting_for_slot), "allocations", $sformatf(
             "at least %0d, cover point", FIFO_COVER));
     if (waiting_for_slot < FIFO_COVER)
