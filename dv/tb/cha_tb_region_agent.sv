@@ -68,6 +68,7 @@ class cha_tb_region_agent;
   int unsigned outstanding;
   int unsigned snoops_seen[cha_line_t];
   logic [TXN_ID_W-1:0] last_snoop_trk[cha_line_t];
+  logic [TXN_ID_W-1:0] last_grant_trk[cha_line_t];
   line_data_t last_grant_data[cha_line_t];
   line_poison_t last_grant_poison[cha_line_t];
   bit last_grant_error[cha_line_t];
@@ -110,6 +111,7 @@ class cha_tb_region_agent;
     credits = 0;
     snoops_seen.delete();
     last_snoop_trk.delete();
+    last_grant_trk.delete();
   endfunction
 
   // Hand out transaction IDs from 0 again, as a newly loaded accelerator would
@@ -377,6 +379,7 @@ class cha_tb_region_agent;
     last_grant_data[txns[id].line]   = txns[id].data;
     last_grant_poison[txns[id].line] = txns[id].poison;
     last_grant_error[txns[id].line]  = txns[id].error;
+    last_grant_trk[txns[id].line]    = dat.trk_id;
     if (txns[id].error) begin
       error_answers++;
       complete(id);

@@ -2,10 +2,10 @@
 
   // Ingress rate: a host burst, then a burst from all five sources
   task automatic test_ingress_rate();
-    // Bursts fit the general trackers, since the target holds while one is free
-    localparam int unsigned BURST = NUM_GENERAL;
+    // Bursts fit the request limit, since the target holds while it leaves room
+    localparam int unsigned BURST = REQUEST_LIMIT;
     localparam int unsigned REGION_SHARE = 6;
-    localparam int unsigned HOST_SHARE = NUM_GENERAL - NUM_REGIONS * REGION_SHARE;
+    localparam int unsigned HOST_SHARE = REQUEST_LIMIT - NUM_REGIONS * REGION_SHARE;
     longint unsigned first;
     longint unsigned last;
     longint unsigned start_count;

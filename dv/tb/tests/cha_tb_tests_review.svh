@@ -150,7 +150,7 @@
 
   // Conflicted requests wait in line without slowing the ingress
   task automatic test_conflicted_no_lookup();
-    localparam int unsigned BURST = NUM_GENERAL - NUM_REGIONS;
+    localparam int unsigned BURST = REQUEST_LIMIT - NUM_REGIONS;
     cha_line_t hot;
     longint unsigned first;
     longint unsigned last;
