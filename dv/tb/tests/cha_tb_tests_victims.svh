@@ -523,8 +523,9 @@
       if (i % 2 == 0 && host.state_of(burst[1][i]) != HOST_I) answered++;
       if (i % 2 == 1 && region[(i/2)%NUM_REGIONS].state_of(burst[1][i]) != OWN_I) answered++;
     end
-    // The host port stays closed only while requests hold every entry they may, and with
-    // only allocations in flight each of them then waits for a slot
+    // The host port stays closed only while no tracker entry is left for a request. Every
+    // request taken and unanswered is then in a tracker waiting for a slot, apart from at
+    // most three in the ingress stages (two in the host register, one handed over)
     taken = host_accepts;
     for (int r = 0; r < NUM_REGIONS; r++) taken += region[r].credit_pulses;
     taken -= taken_before;
@@ -539,7 +540,8 @@
          "host port closed with a request presented for the last %0d cycles of the hold",
          closed_run
          ));
-    waiting_for_slot = (closed_run >= HOLD_CYCLES / 2) ? REQUEST_LIMIT : 0;
+    waiting_for_slot = (closed_run >= HOLD_CYCLES / 2 && taken >= answered + 3) ?
+        int'(taken - answered - 3) : 0;
     measure("alloc_fifo_waiting", real'(waiting_for_slot), "allocations", $sformatf(
             "at least %0d, cover point", FIFO_COVER));
     if (waiting_for_slot < FIFO_COVER)
