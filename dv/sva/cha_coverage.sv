@@ -322,6 +322,7 @@ module cha_coverage
   logic [NUM_REGIONS-1:0][EPOCH_W-1:0] epoch_q;
   cha_region_state_e [NUM_REGIONS-1:0] state_q;
   int unsigned reads_open;
+  int unsigned reads_most;
   logic [AXI_ID_W-1:0] r_id_q;
   logic r_open_q;
   int unsigned victims_open;
@@ -490,6 +491,7 @@ module cha_coverage
       // Memory reads in flight, R beats and B responses
       if (axi_ar_valid_o && axi_ar_ready_i) begin
         reads_open++;
+        if (reads_open > reads_most) reads_most = reads_open;
         sample_reads = reads_open;
         memory_read_cg.sample();
       end
@@ -534,6 +536,8 @@ module cha_coverage
       end
     end
   end
+
+  final $display("coverage: at most %0d memory reads in flight", reads_most);
 
 endmodule
 
