@@ -429,7 +429,7 @@ Formal properties
 -----------------
 
 ``make formal`` checks the proof properties with SymbiYosys at the formal size:
-two regions, four trackers (one of them the victim tracker), a 4-set by 2-way
+two regions, four trackers (one of them kept for the victim), a 4-set by 2-way
 filter and two line addresses. Both lines fall in one set, so the filter never
 makes a victim at this size, and the victim races are left to the directed cases.
 
@@ -764,8 +764,8 @@ because ``get_coverage()`` returns 0 in Verilator.
      - Requests open on one line (1, 2 to 4, 5 to 7, 8 or more), and ports that
        sent a request for one line within 4 cycles (1 to 5)
    * - ``cg_memory_read``
-     - Reads in flight at an AR: fewer than ``MEM_READS``, as many as there are
-       general trackers (``NUM_GENERAL``), and ``MEM_READS``
+     - Reads in flight at an AR: fewer than ``MEM_READS``, as many as the
+       request limit (``REQUEST_LIMIT``), and ``MEM_READS``
    * - ``cg_memory_beat``
      - R beats of different IDs interleaved, RPOISON on one word and on two or more,
        RRESP errors on beat 0 and beat 1
@@ -779,9 +779,10 @@ because ``get_coverage()`` returns 0 in Verilator.
    * - ``cg_apb``
      - Register accesses with and without ``PSLVERR``
 
-In the run above 84 of the 85 bins are hit. ``MEM_READS`` reads in flight are
-never reached: only the ``NUM_GENERAL`` (40) general trackers take requests that
-read memory, and 40 is the most seen.
+In the run above 84 of the 85 bins are hit. ``MEM_READS`` reads in flight were
+never reached in that run, which predates the tracker pool: only 40 trackers
+then took requests that read memory. With the pool, requests may hold
+``REQUEST_LIMIT`` (48) entries, which equals ``MEM_READS``.
 
 Deliberate test bugs
 --------------------
