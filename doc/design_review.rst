@@ -353,7 +353,7 @@ through them by hand. The first row is the case that led to the change.
      - A victim reserve for all 24 slots leaves requests 40 entries. A smaller reserve (16) with 48 misses in flight leaves a new victim with no tracker in the cycle after it is made, and a request parked on its slot waits for another recall to end before its own starts, beyond the stated bound.
      - serious
      - Requests and walk transactions hold at most 48 entries, so 16 are kept for victims. A victim-start queue of the slots gets freed entries before requests and walk spawns. The allocation FIFO depth and the victim bound are restated with the start wait.
-     - ``reads_48_in_flight``; ``victim_fifo_wait`` (the queue filled with the victim answers held); ``rand_overflow``; assertions ``request_limit`` and ``victim_queue_room``; the bound checker of the victim wait
+     - ``reads_48_in_flight``; ``victim_fifo_wait`` (victims queued for entries with the victim answers held); ``rand_overflow``; assertions ``request_limit`` and ``victim_queue_room``; the bound checker of the victim wait
    * - P1
      - The FIFO was said to hold 48 live requests and 16 cancelled ones. A region with 47 requests queued behind a live head times out, and the 47 freed entries take new requests to full sets, so 31 of them find the FIFO full and are sent back, and their waits were not counted.
      - minor
@@ -367,5 +367,5 @@ through them by hand. The first row is the case that led to the change.
    * - P3
      - No test was named that fills the victim-start queue, so the start wait, the new half of the slot hold time, might never be exercised.
      - minor
-     - Cover points for the queue non-empty, the queue holding 8 records, and a request end with a victim end while the queue is non-empty. ``victim_fifo_wait`` fills the queue with the victim answers held.
-     - ``victim_fifo_wait``; cover points of the bound checker
+     - Cover points for the queue non-empty, the queue holding 8 records, and a request end with a victim end while the queue is non-empty. ``victim_fifo_wait`` and ``r_busy_full_filter`` queue victims for entries, but no test yet fills the queue to 8 records.
+     - ``victim_fifo_wait``, ``r_busy_full_filter``; cover points of the tracker checker (the 8-record point not reached)

@@ -334,15 +334,19 @@ that finds the FIFO full gets an empty decision and looks up again. The bound
 checker counts the time from such a decision to the next as a victim-caused
 wait.
 
-Coverage
-~~~~~~~~
+Checks
+~~~~~~
 
-The bound checker of the victim wait reports the start wait, run time and slot
-hold time, and covers the victim-start queue non-empty, the queue holding
+The tracker's checker asserts that requests and walk transactions never hold
+more than ``REQUEST_LIMIT`` entries, that the victim-start queue never takes a
+record while full, and that a request pick beside a queued victim comes with a
+victim pick. It covers the queue non-empty, the queue holding
 ``NUM_VICTIMS - VICTIM_RESERVE`` records, and a request end in the same cycle as
-a victim end while the queue is non-empty. The allocation FIFO test with the
-victim answers held fills the queue, because its requests take every entry
-they may while 24 victims wait for 16 entries.
+a victim end while the queue is non-empty. The bound checker of the victim wait
+times the start wait, run time, slot hold time and request wait in every test.
+``victim_fifo_wait`` queues victims for entries while the victim answers are
+held, but there requests and victims take the entries in turn, so the queue
+does not reach ``NUM_VICTIMS - VICTIM_RESERVE`` records.
 
 Tracker and snoop engine
 ------------------------
