@@ -39,7 +39,7 @@ module cha_data_buffer_checker
     input logic         [       BEATS-1:0]                             mem_wr_gnt,
     input logic         [       BEATS-1:0][    BE_W-1:0]               mem_fill,
     input logic         [       BEATS-1:0][POISON_W-1:0]               mem_fill_poison,
-    input logic         [NUM_TRACKERS-1:0][   BEATS-1:0][    BE_W-1:0] byte_valid_q,
+    input logic         [NUM_TRACKERS-1:0][   BEATS-1:0][    BE_W-1:0] byte_valid,
     input logic         [NUM_TRACKERS-1:0][   BEATS-1:0][POISON_W-1:0] poison_q
 );
 
@@ -145,7 +145,7 @@ module cha_data_buffer_checker
     // Memory fills only empty bytes, and its poison only the words it fills
     mem_fills_only_empty_bytes :
     assert property (mem_wr_gnt[bank] |->
-                     ((mem_fill[bank] & byte_valid_q[mem_dbuf_wr_i.slot][bank]) == '0));
+                     ((mem_fill[bank] & byte_valid[mem_dbuf_wr_i.slot][bank]) == '0));
     mem_poison_only_filled_words :
     assert property (mem_wr_gnt[bank] |-> ((mem_fill_poison[bank] & ~touched_words(
         mem_fill[bank]
@@ -163,7 +163,7 @@ module cha_data_buffer_checker
 
     assign same_slot = ing_wr_gnt[bank] && mem_wr_gnt[bank] &&
                        (ing_head.slot == mem_dbuf_wr_i.slot);
-    assign old_valid = byte_valid_q[mem_dbuf_wr_i.slot][bank];
+    assign old_valid = byte_valid[mem_dbuf_wr_i.slot][bank];
     assign expect_fill = mem_dbuf_wr_i.byte_en & ~old_valid & ~ing_head.byte_en;
 
     same_cycle_disjoint :
@@ -195,7 +195,7 @@ module cha_data_buffer_checker
     end
 
     same_cycle_state :
-    assert property (check_q |-> (byte_valid_q[check_slot_q][bank] == expect_valid_q) &&
+    assert property (check_q |-> (byte_valid[check_slot_q][bank] == expect_valid_q) &&
                                  (poison_q[check_slot_q][bank] == expect_poison_q));
 
     // Cases that verification must reach
@@ -210,6 +210,11 @@ module cha_data_buffer_checker
     cover_read_contest :
     cover property (rsp_rd_req[bank] && mem_rd_req[bank]);
   end
+
+  // Memory writes whole beats, or none for a read error
+  mem_whole_beats :
+  assert property (mem_dbuf_wr_valid_i |->
+                   ((mem_dbuf_wr_i.byte_en == '0) || (mem_dbuf_wr_i.byte_en == '1)));
 
   // Bounded waits for every writer and reader
   // The copy for W never waits, and a response read waits at most one cycle.

@@ -59,17 +59,28 @@ module cha_data_buffer
     return result;
   endfunction
 
-  // Byte-valid, inbound and poison state
-  logic         [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] byte_valid_q;
-  logic         [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] inbound_q;
-  logic         [NUM_TRACKERS-1:0][BEATS-1:0][POISON_W-1:0] poison_q;
+  // Inbound bytes, full beats and poison
+  // Memory writes whole beats, so a beat's valid bytes are its inbound bytes, or all of them once
+  // memory data or a poisoned line has filled the rest.
+  logic [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] inbound_q;
+  logic [NUM_TRACKERS-1:0][BEATS-1:0]               full_q;
+  logic [NUM_TRACKERS-1:0][BEATS-1:0][POISON_W-1:0] poison_q;
+  logic [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] byte_valid;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NUM_TRACKERS; slot++) begin
+      for (int unsigned bank = 0; bank < BEATS; bank++) begin
+        byte_valid[slot][bank] = inbound_q[slot][bank] | {BE_W{full_q[slot][bank]}};
+      end
+    end
+  end
 
   // Ingress writes wait in a short FIFO
-  logic                                                     ing_valid;
-  cha_dbuf_wr_t                                             ing_head;
-  logic                                                     ing_pop;
+  logic                           ing_valid;
+  cha_dbuf_wr_t                   ing_head;
+  logic                           ing_pop;
 
-  logic         [ ING_COUNT_W-1:0]                          unused_ingress_count;
+  logic         [ING_COUNT_W-1:0] unused_ingress_count;
 
   cha_fifo #(
       .T    (cha_dbuf_wr_t),
@@ -137,7 +148,7 @@ module cha_data_buffer
                          (ing_head.slot == mem_dbuf_wr_i.slot);
       // Memory fills only bytes that neither the slot nor an inbound write in this cycle holds
       // A slot poisoned in this cycle counts as full already
-      mem_fill[bank] = mem_dbuf_wr_i.byte_en & ~byte_valid_q[mem_dbuf_wr_i.slot][bank] &
+      mem_fill[bank] = mem_dbuf_wr_i.byte_en & ~byte_valid[mem_dbuf_wr_i.slot][bank] &
                        ~{BE_W{trk_dbuf_poison_i[mem_dbuf_wr_i.slot]}} &
                        ~(same_cycle[bank] ? ing_head.byte_en : '0);
       mem_fill_poison[bank] = mem_dbuf_wr_i.poison & filled_words(mem_fill[bank]);
@@ -169,14 +180,14 @@ module cha_data_buffer
     end
   end
 
-  // Merge the writes of this cycle into byte-valid, inbound and poison state
+  // Merge the writes of this cycle into inbound, full and poison state
   // Memory bytes and inbound bytes are disjoint, so applying memory first gives the same
   // result as the other order.
   logic [NUM_TRACKERS-1:0][BEATS-1:0]               mem_hit;
   logic [NUM_TRACKERS-1:0][BEATS-1:0]               ing_hit;
   logic [NUM_TRACKERS-1:0][BEATS-1:0]               state_en;
-  logic [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] byte_valid_d;
   logic [NUM_TRACKERS-1:0][BEATS-1:0][    BE_W-1:0] inbound_d;
+  logic [NUM_TRACKERS-1:0][BEATS-1:0]               full_d;
   logic [NUM_TRACKERS-1:0][BEATS-1:0][POISON_W-1:0] poison_d;
 
   always_comb begin
@@ -188,26 +199,25 @@ module cha_data_buffer
                                mem_hit[slot][bank] || ing_hit[slot][bank];
 
         // Poison a lost line as a whole before the writes land on it
-        byte_valid_d[slot][bank] = trk_dbuf_poison_i[slot] ? '1 : byte_valid_q[slot][bank];
+        full_d[slot][bank] = trk_dbuf_poison_i[slot] || full_q[slot][bank];
         poison_d[slot][bank] = trk_dbuf_poison_i[slot] ? '1 : poison_q[slot][bank];
         inbound_d[slot][bank] = inbound_q[slot][bank];
 
         if (mem_hit[slot][bank]) begin
-          byte_valid_d[slot][bank] = byte_valid_d[slot][bank] | mem_fill[bank];
+          full_d[slot][bank] = full_d[slot][bank] || (mem_dbuf_wr_i.byte_en != '0);
           poison_d[slot][bank] =
               merge_poison(poison_d[slot][bank], mem_fill_poison[bank], mem_fill[bank]);
         end
 
         if (ing_hit[slot][bank]) begin
-          byte_valid_d[slot][bank] = byte_valid_d[slot][bank] | ing_head.byte_en;
           inbound_d[slot][bank] = inbound_d[slot][bank] | ing_head.byte_en;
           poison_d[slot][bank] =
               merge_poison(poison_d[slot][bank], ing_head.poison, ing_head.byte_en);
         end
 
         if (trk_dbuf_clear_i[slot]) begin
-          byte_valid_d[slot][bank] = '0;
           inbound_d[slot][bank] = '0;
+          full_d[slot][bank] = 1'b0;
           poison_d[slot][bank] = '0;
         end
       end
@@ -216,15 +226,15 @@ module cha_data_buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      byte_valid_q <= '0;
       inbound_q <= '0;
+      full_q <= '0;
       poison_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NUM_TRACKERS; slot++) begin
         for (int unsigned bank = 0; bank < BEATS; bank++) begin
           if (state_en[slot][bank]) begin
-            byte_valid_q[slot][bank] <= byte_valid_d[slot][bank];
             inbound_q[slot][bank] <= inbound_d[slot][bank];
+            full_q[slot][bank] <= full_d[slot][bank];
             poison_q[slot][bank] <= poison_d[slot][bank];
           end
         end
@@ -295,13 +305,13 @@ module cha_data_buffer
   always_ff @(posedge clk) begin
     if (rsp_rd_fire) begin
       rsp_rd_bank_q <= rsp_dbuf_rd_beat_i;
-      rsp_rd_valid_bytes_q <= byte_valid_q[rsp_dbuf_rd_slot_i][rsp_dbuf_rd_beat_i];
+      rsp_rd_valid_bytes_q <= byte_valid[rsp_dbuf_rd_slot_i][rsp_dbuf_rd_beat_i];
       rsp_rd_poison_q <= poison_q[rsp_dbuf_rd_slot_i][rsp_dbuf_rd_beat_i] |
                          {POISON_W{read_error_q[rsp_dbuf_rd_slot_i]}};
     end
     if (mem_rd_fire) begin
       mem_rd_bank_q <= mem_dbuf_rd_beat_i;
-      mem_rd_valid_bytes_q <= byte_valid_q[mem_dbuf_rd_slot_i][mem_dbuf_rd_beat_i];
+      mem_rd_valid_bytes_q <= byte_valid[mem_dbuf_rd_slot_i][mem_dbuf_rd_beat_i];
       mem_rd_poison_q <= poison_q[mem_dbuf_rd_slot_i][mem_dbuf_rd_beat_i];
     end
   end
