@@ -47,7 +47,7 @@ Units
      - AXI5 manager, read queue and hold queue, writeback buffer with merging and poison, issued-write table
    * - Data buffer
      - ``cha_data_buffer``
-     - 64 line slots in four RAMs (by beat and by writer), byte-valid, inbound and poison state, byte ranking
+     - 64 line slots in four RAMs (by beat and by writer), inbound, full and poison state, byte ranking
    * - Response unit
      - ``cha_response``
      - Per-port response and data queues toward the requesters
@@ -417,12 +417,12 @@ it, and the memory RAM's byte otherwise.
    * - State
      - Bits
      - Use
-   * - byte valid
-     - 32
-     - bytes written by either writer, or all bytes after ``trk_dbuf_poison``
-   * - inbound mask
+   * - inbound
      - 32
      - bytes written by inbound data, which select the inbound RAM at a read
+   * - full
+     - 1
+     - memory data has filled every other byte, or ``trk_dbuf_poison`` marked the line
    * - poison
      - 4
      - one bit per 64-bit word
@@ -430,10 +430,12 @@ it, and the memory RAM's byte otherwise.
      - 1 per slot
      - memory returned an error for the slot's read
 
-The four RAMs hold 65,536 bits in 16 ``fakeregfile_64x64`` macros, against
-32,768 bits in 8 macros with one RAM per beat. The flops add 4,096 bits of
-inbound mask to the 4,096 byte-valid, 512 poison and 64 read-error bits.
-``trk_dbuf_clear`` clears all of a slot's state.
+Memory writes whole beats (or none, for a read error), so a beat's valid bytes
+are its inbound bytes, or all 32 once it is full. The four RAMs hold 65,536 bits
+in 16 ``fakeregfile_64x64`` macros, against 32,768 bits in 8 macros with one RAM
+per beat. The flops hold 4,800 bits, against 4,672 when a byte-valid mask stood
+in place of the inbound mask and full bit. ``trk_dbuf_clear`` clears all of a
+slot's state.
 
 Ingress beats still pass through a two-entry FIFO. In every cycle the head of
 the FIFO is written to the inbound RAM of its beat's bank and the memory beat to
@@ -462,9 +464,10 @@ cycle, and then the two readers are in opposite banks until the response
 reader's next line starts. A response read waits at most one cycle per line.
 Alternating wins would cost the copy a cycle whenever a response line starts in
 its phase after a gap, which keeps the copy near 0.86 reads a cycle with
-response lines spaced by one idle cycle. Read data returns one cycle after the read. The byte-valid,
-inbound mask and poison bits are captured in the read cycle, and the bytes are
-chosen after the RAM outputs.
+response lines spaced by one idle cycle.
+
+Read data returns one cycle after the read. The inbound, full and poison bits
+are captured in the read cycle, and the bytes are chosen after the RAM outputs.
 
 The table gives the accesses per cycle with R at its 90% target and one inbound
 beat a cycle, the most the ingress delivers.
@@ -530,11 +533,15 @@ cycles with the others writing ``o`` W beats in that time satisfies
 ``T = 4,096 + 1.11 o``, and W carries a beat in ``(4,096 + o) / T`` of the
 cycles. With the others at their present share of about 0.4 W beats a cycle
 this is about 0.96 and ``T`` about 7,400 cycles, before the cycles at the start
-and end of the drain in which W has nothing to send. The 95% W occupancy is
-therefore expected to be met narrowly. The inbound stream, not the data buffer,
-then sets the drain, and with the others held to 60% it bounds the drain at
-6,930 cycles (the interface specification, under Write bandwidth of a loaded
-drain). A second ingress data stream, one per beat number, would
+and end of the drain in which W has nothing to send. With the data buffer
+rebuilt, the inbound stream carried 7,857 beats in the 7,875 cycles from the
+quiesce command to the end of seed 1's drain (counted at the data buffer's
+inbound port), so it, not the data buffer, now sets the drain. The others wrote
+0.43 W beats a cycle with 1.12 inbound beats each, so W carried a beat in 94.7%
+of the cycles on seed 1 and in 95.2% and 95.1% on seeds 2 and 3, and the drain
+took 7,783 to 7,868 cycles (table below). With the others held to 60% the
+inbound stream bounds the drain at 6,930 cycles (the interface specification,
+under Write bandwidth of a loaded drain). A second ingress data stream, one per beat number, would
 raise it to two beats a cycle, and the inbound RAMs already have a write port
 per beat, but the data buffer's port toward the ingress would need a second
 write interface.
@@ -673,11 +680,13 @@ a gap whenever it has a line to spawn and room for it.
 With dirty lines, each recall waits for its data on the single stream that the
 ingress writes into the data buffer, which the others' writes also use, and
 each line needs two W beats. The drain is then set by that stream and by W
-rather than by lookup slots. The walk starts about 0.28 set reads or spawns a
-cycle (2,560 in the 9,140 cycles of ``drain_loaded``, seed 1), well below the
-paced rate, and its in-flight limit sets how many recalls wait for the stream. The write bandwidth that both loaded targets
-need together is given in the interface specification, under Write bandwidth of
-a loaded drain.
+rather than by lookup slots. The walk starts about 0.33 set reads or spawns a
+cycle (2,560 in the 7,868 cycles of ``drain_loaded``, seed 1), well below the
+paced rate, and its in-flight limit sets how many recalls wait for the stream.
+The write bandwidth that both loaded targets need together is given in the
+interface specification, under Write bandwidth of a loaded drain. The W column
+below is the fraction of the drain's cycles in which W carried a beat, from the
+test's own count of W beats.
 
 The following figures were measured with ``make sim TEST=<test> SEED=<seed>``
 at the reset settings. ``make test`` runs seed 1 of each test and seeds 2 and 3
