@@ -394,9 +394,9 @@ had not written the plan worked cases through it and found B1 to B3.
      - In such a cycle memory fills only bytes that neither the slot nor the inbound write holds, and its poison enters only the words it fills. The checker asserts both on that cycle and the resulting valid bytes and poison.
      - ``dbuf_same_cycle_merge`` (planned), the data buffer checker in every test
    * - RC4
-     - Keeping W busy does not bring a loaded dirty drain within 6,000 cycles at the fixed workload. 4,096 beats leave 0.317 W beats a cycle for the others, who write 0.368 at 60% kept.
+     - Keeping W busy does not bring a loaded dirty drain within 6,000 cycles at the fixed workload. 4,096 beats leave 0.317 W beats a cycle for the others, who write 0.418 at 60% kept.
      - serious
-     - The interface specification states the arithmetic at the fixed workload. W priority for the drain cannot meet both targets, because at most 128 beats can be deferred past the drain against an excess of 306, so it is not built and the miss stays listed with its bound.
+     - The interface specification states the arithmetic at the fixed workload. W priority for the drain cannot meet both targets, because at most 128 beats can be deferred past the drain against an excess of 605, so it is not built and the miss stays listed with its bound.
      - ``drain_loaded`` seeds 1 to 3 (run), arithmetic
    * - B1
      - Read contests alternated between the readers. With response lines spaced by one idle cycle the copy for W lost one cycle in seven and read at most 0.857 beats a cycle, no better than the old W figure.
@@ -404,7 +404,7 @@ had not written the plan worked cases through it and found B1 to B3.
      - The copy read wins every contest, so it never waits. A response read waits at most one cycle per line, because the streaming copy holds each bank every second cycle.
      - the data buffer checker (the copy read never waits), ``drain_loaded`` W figure
    * - B2
-     - The bound stated for the loaded drain counted one inbound beat per W beat, but the running regions send 1.11, because a write-partial to a line the writer holds dirty brings in recall data and write data. The inbound bound is 6,930 cycles, not 6,483. The deferral argument counted 48 general trackers where the build then had 40.
+     - The bound stated for the loaded drain counted one inbound beat per W beat, but the running regions send 1.11 (1.13 with the tracker pool), because a write-partial to a line the writer holds dirty brings in recall data and write data. The inbound bound is above the W bound (7,760 against 7,041 cycles with the tracker pool). The deferral argument counted 48 general trackers where the build then had 40.
      - minor
      - The interface specification states both bounds and names the inbound one as the reason for the miss. The deferrable beats are counted from the tracker pool's limit of 48 entries for requests (128 beats).
      - ``drain_loaded`` seed 1, arithmetic

@@ -1766,22 +1766,22 @@ larger of two bounds, whatever the order of the writes:
 ``make test`` reports ``w`` and the W bound from ``drain_loaded`` and
 ``drain_loaded_stress``.
 
-At the workload that the test plan fixes for ``drain_loaded``, ``w`` is 0.614
-beats a cycle and ``k`` is 1.11 (``make sim TEST=drain_loaded SEED=1``, ``k``
+At the workload that the test plan fixes for ``drain_loaded``, ``w`` is 0.697
+beats a cycle and ``k`` is 1.13 (``make sim TEST=drain_loaded SEED=1``, ``k``
 counted at the data buffer's inbound port over the unloaded phase). A drain of
 6,000 cycles takes 4,096 / 6,000 = 0.683 of the W beats and leaves 0.317 beats a
 cycle for the others, while at 60% of their throughput they write
-0.6 x 0.614 = 0.368 W beats and send 0.6 x 1.11 x 0.614 = 0.409 inbound beats a
-cycle. The W bound is 4,096 / (1 - 0.368) = 6,483 cycles and the inbound bound
-4,096 / (1 - 0.409) = 6,930 cycles, so both targets cannot hold together at this
+0.6 x 0.697 = 0.418 W beats and send 0.6 x 1.13 x 0.697 = 0.472 inbound beats a
+cycle. The W bound is 4,096 / (1 - 0.418) = 7,041 cycles and the inbound bound
+4,096 / (1 - 0.472) = 7,760 cycles, so both targets cannot hold together at this
 workload, and the inbound bound is the binding one. Priority on W for the
 drain's writebacks does not change this. It can only move the others' writes
 past the end of the drain, and at most 128 beats can wait there (the 16 lines of
-the writeback buffer and the 48 tracker entries that requests may hold), against the
-6,000 x (0.683 + 0.368 - 1) = 306 W beats and 552 inbound beats by which the
+the writeback buffer and the 48 tracker entries that requests may hold), against
+the 6,000 x (0.683 + 0.418 - 1) = 605 W beats and 929 inbound beats by which the
 demands exceed one beat a cycle. The design therefore gives W no priority for
 the drain, and the 6,000-cycle target is missed under load with the inbound
-bound of 6,930 cycles as its reason.
+bound of 7,760 cycles as its reason.
 
 The home's own aim is to keep W busy through the drain, so that the drain ends
 near the bound. ``drain_loaded`` reports the fraction of the drain's cycles in

@@ -505,46 +505,42 @@ Limit of the inbound stream
 
 The recall data of a drain and the other regions' write data enter the data
 buffer by the ingress's single data stream, one beat a cycle. The counts below
-were taken at the data buffer's ports in ``make sim TEST=drain_loaded SEED=1``
-with one RAM per beat.
+were taken at the data buffer's ports in ``make sim TEST=drain_loaded SEED=1``.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Count
-     - Unloaded (6,500 cycles)
-     - Dirty drain (9,148 cycles)
+     - Unloaded (6,000 cycles)
+     - Dirty drain (9,666 cycles)
    * - inbound beats written
-     - 4,188 (0.64 a cycle)
-     - 8,309 (0.91 a cycle)
-   * - cycles the inbound head waited for a bank
-     - 588
-     - 825
+     - 4,721 (0.79 a cycle)
+     - 9,662 (1.00 a cycle)
+   * - cycles the inbound head waited
+     - 0
+     - 0
    * - W beats
-     - 3,774
-     - 7,871 (0.86 a cycle)
+     - 4,183 (0.70 a cycle)
+     - 9,080 (0.94 a cycle)
 
-The running regions send 1.11 inbound beats for each W beat (4,188 against
-3,774), because a write-partial to a line that the region itself holds dirty
+The running regions send 1.13 inbound beats for each W beat (4,721 against
+4,183), because a write-partial to a line that the region itself holds dirty
 recalls the line first, so the recall data and the write data both enter and
 memory gets one line. While the inbound stream is full, a drain that takes ``T``
 cycles with the others writing ``o`` W beats in that time satisfies
-``T = 4,096 + 1.11 o``, and W carries a beat in ``(4,096 + o) / T`` of the
-cycles. With the others at their present share of about 0.4 W beats a cycle
-this is about 0.96 and ``T`` about 7,400 cycles, before the cycles at the start
-and end of the drain in which W has nothing to send. With the data buffer
-rebuilt, the inbound stream carried 7,857 beats in the 7,875 cycles from the
-quiesce command to the end of seed 1's drain (counted at the data buffer's
-inbound port), so it, not the data buffer, now sets the drain. The others wrote
-0.43 W beats a cycle with 1.12 inbound beats each, so W carried a beat in 94.7%
-of the cycles on seed 1 and in 95.2% and 95.1% on seeds 2 and 3, and the drain
-took 7,783 to 7,868 cycles (table below). With the others held to 60% the
-inbound stream bounds the drain at 6,930 cycles (the interface specification,
-under Write bandwidth of a loaded drain). A second ingress data stream, one per beat number, would
-raise it to two beats a cycle, and the inbound RAMs already have a write port
-per beat, but the data buffer's port toward the ingress would need a second
-write interface.
+``T = 4,096 + 1.13 o``, and W carries a beat in ``(4,096 + o) / T`` of the
+cycles. In the drain above the others wrote 4,984 W beats (0.52 a cycle) from
+5,566 inbound beats, so W carried a beat in 94% of the cycles. The data buffer
+no longer holds the stream back, and the drain is set by the drain's share of
+the inbound stream. That share comes from the ingress's round-robin over the
+ports with beats waiting, and it leaves the others 72% of their throughput,
+well above the 60% they need. Priority for recall data on the inbound stream
+would bring the drain toward the inbound bound of 7,760 cycles (the interface
+specification, under Write bandwidth of a loaded drain). A second ingress data
+stream, one per beat number, would raise the stream to two beats a cycle. The
+inbound RAMs already have a write port per beat, but the data buffer's port
+toward the ingress would need a second write interface.
 
 Tracker and response unit
 -------------------------
