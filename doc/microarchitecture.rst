@@ -666,7 +666,7 @@ above.
 Pacing counts the walk's starts, not its slots in the filter. A spawned lookup
 reaches the filter two or more cycles after its spawn, so a set read and a
 spawned lookup can still take two slots in a row, but over a drain the walk
-takes half of the slots (2,560 of the 5,160 cycles of ``drain_loaded_clean``,
+takes half of the slots (2,560 of the 5,171 cycles of ``drain_loaded_clean``,
 seed 1). A loaded clean drain therefore takes about 2 x 2,560 = 5,120 cycles,
 and the running regions get the other half of the lookups. The
 walk's checker asserts that a paced walk starts no two set reads or spawns in
@@ -676,13 +676,13 @@ a gap whenever it has a line to spawn and room for it.
 With dirty lines, each recall waits for its data on the single stream that the
 ingress writes into the data buffer, which the others' writes also use, and
 each line needs two W beats. The drain is then set by that stream and by W
-rather than by lookup slots. The walk starts about 0.33 set reads or spawns a
-cycle (2,560 in the 7,868 cycles of ``drain_loaded``, seed 1), well below the
+rather than by lookup slots. The walk starts about 0.27 set reads or spawns a
+cycle (2,560 in the 9,659 cycles of ``drain_loaded``, seed 1), well below the
 paced rate, and its in-flight limit sets how many recalls wait for the stream.
 The write bandwidth that both loaded targets need together is given in the
-interface specification, under Write bandwidth of a loaded drain. The W column
-below is the fraction of the drain's cycles in which W carried a beat, from the
-test's own count of W beats.
+interface specification, under Write bandwidth of a loaded drain. For
+``drain_loaded`` the table also gives the fraction of the drain's cycles in which
+W carried a beat, from the test's own count of W beats.
 
 The following figures were measured with ``make sim TEST=<test> SEED=<seed>``
 at the reset settings. ``make test`` runs seed 1 of each test and seeds 2 and 3
@@ -710,51 +710,51 @@ regions 1, 2 and 3 during the drain.
      - within 6,000 cycles
    * - ``quiesce_read_own_behind_walk``
      - 1, 2, 3
-     - 4,151
+     - 4,149
      - other regions idle
      - within 6,000 cycles
    * - ``drain_loaded_clean``
      - 1
-     - 5,160
-     - 71.7%, 72.0%, 71.9%
+     - 5,171
+     - 64.9%, 63.6%, 63.7%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 2
-     - 5,160
-     - 71.6%, 71.7%, 72.3%
+     - 5,174
+     - 64.2%, 65.1%, 63.9%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 3
-     - 5,153
-     - 71.3%, 71.2%, 71.1%
+     - 5,175
+     - 62.8%, 63.4%, 64.3%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 1
-     - 9,140 (missed)
-     - 63.5%, 63.2%, 63.7%
+     - 9,659 (missed), W 93.9%, W bound 7,041
+     - 71.9%, 72.2%, 73.4%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 2
-     - 9,202 (missed)
-     - 63.9%, 63.3%, 63.6%
+     - 9,511 (missed), W 94.4%, W bound 7,017
+     - 72.5%, 71.5%, 72.4%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 3
-     - 9,283 (missed)
-     - 63.8%, 64.3%, 63.8%
+     - 9,895 (missed), W 93.5%, W bound 7,068
+     - 71.8%, 71.7%, 71.8%
      - 6,000 cycles and 60%
    * - ``drain_loaded_stress``
      - 1
-     - 8,333 (bound 7,150)
-     - 61.5%, 61.6%, 61.6%
+     - 9,497 (bound 7,441)
+     - 75.8%, 75.8%, 75.9%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 2
-     - 8,345 (bound 7,162)
-     - 61.6%, 61.5%, 61.5%
+     - 9,534 (bound 7,509)
+     - 75.4%, 75.3%, 75.3%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 3
-     - 8,275 (bound 7,161)
-     - 61.5%, 61.5%, 61.4%
+     - 9,501 (bound 7,500)
+     - 75.4%, 75.3%, 75.1%
      - 60%, drain reported against its bound
