@@ -46,7 +46,7 @@ open by cycle 520. A requester may present a transfer at any time, including
 during reset, and it waits for ``ready`` as usual.
 
 The APB4 port works from cycle 1. Every region leaves reset isolated with epoch
-0, so it has no credits until software enables it. An enable written during the
+0 and a credit count of 0, so it has no credits until software enables it. An enable written during the
 filter clear takes effect at once, but its credit pulses wait for the end of the
 clear.
 
@@ -782,8 +782,8 @@ a snoop or an outbound channel, so inbound answers and data always drain.
 Region credits
 ~~~~~~~~~~~~~~
 
-A region sends a request only while it holds a credit, and the home takes every
-such request into the region's ingress FIFO (``REGION_CREDITS`` entries). The
+A region sends a request only while it holds a credit, and the home takes such
+a request into the region's ingress FIFO (``REGION_CREDITS`` entries). The
 region's credit count follows these rules:
 
 * It is zero after reset.
@@ -798,9 +798,63 @@ the cycle in which the new epoch first appears, so no pulse of the new epoch is
 lost to the reset of the count. While the region is active, the home sends one
 further pulse for every request that leaves the FIFO, at the earliest in the
 cycle after the request arrived. The home sends no pulse while the region is
-quiescing, isolated or failed. A region that follows these rules never holds
-more than ``REGION_CREDITS`` credits and never overflows its FIFO. A request sent
-without a credit while the FIFO is full is lost without trace.
+quiescing, isolated or failed, and pulses still owed when the region leaves the
+active state are never sent. A region that follows these rules never holds more
+than ``REGION_CREDITS`` credits.
+
+The home keeps its own count of the credits each region holds, which software
+reads in the region's ``CREDIT_COUNT`` register. A request that passes the gate
+and epoch checks (see Checks at the port) enters the FIFO only if this count is
+above zero and the FIFO has room. Otherwise it is dropped, counted in
+``DROP_CREDIT``, logged as ``ERR_NO_CREDIT`` and never answered. The home's count
+changes as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Home's count
+   * - Reset
+     - 0
+   * - The cycle in which ``region_epoch_o[r]`` takes a new value (an enable)
+     - ``REGION_CREDITS``, whatever it was before
+   * - A request that passes the gate, epoch and credit checks and enters the FIFO
+     - down by one
+   * - A request dropped at the gate, for a stale epoch or for want of a credit
+     - unchanged
+   * - A credit pulse for a request that left the FIFO
+     - up by one
+   * - One of the ``REGION_CREDITS`` pulses sent after an enable
+     - unchanged, because the count was loaded full
+   * - The quiesce command, and the whole quiesce
+     - unchanged, apart from the requests that enter the FIFO
+   * - Isolation at the end of a quiesce
+     - unchanged, and kept while isolated
+   * - The cycle in which the region fails, and every cycle while it is failed
+     - 0
+
+Every change takes effect at the end of the cycle of its event, except the load
+at an enable and the zero at a failure, which already hold in the cycle of the
+event. A request that arrives in cycle ``t`` is checked against the count as it
+stands in cycle ``t``, before the changes of that cycle are applied. A credit
+pulse sent in cycle ``t`` therefore does not pay for a request that arrives in
+cycle ``t``, so with the count at zero that request is dropped and the count is 1
+from cycle ``t + 1``. A request that arrives in the first cycle of a new epoch is
+checked against the full count.
+
+The home's count is never below the count of a region that follows the rules,
+so such a region never has a request dropped for want of a credit. It is above
+the region's own count only while pulses sent after an enable are still owed,
+or after a quiesce that began before all of them were sent. The count, the
+FIFO's entries and the pulses owed for requests that left the FIFO together
+never exceed ``REGION_CREDITS``. A request that finds the count above zero
+therefore always finds room in the FIFO, and a request dropped because the FIFO
+is full also finds the count at zero.
+
+A quiescing region can use only the credits that the home counted at the quiesce
+command, because no pulse is sent and no count is added while it quiesces. So at
+most ``REGION_CREDITS`` requests of the region enter the home after the command.
 
 Epoch
 ~~~~~
@@ -907,6 +961,8 @@ the arbiter takes first, both outcomes are listed and either is correct.
      - See the victim bound below. No request is refused, and none waits longer than the bound.
    * - Ingress full
      - When no tracker is free, the arbiter takes no request. The host port holds ``host_req_ready_o`` low and region requests wait in their FIFOs, whose credits are not returned until they leave. No request is lost or reordered within its port. Answers, snoop answers and data keep flowing, so trackers always free up.
+   * - Region request and credit return in one cycle
+     - The request is checked against the home's credit count before the pulse of that cycle is added. With the count at zero the request is dropped as ``ERR_NO_CREDIT``, and the pulse still adds one from the next cycle.
    * - Writeback buffer full
      - A transaction that must write memory waits for a buffer entry before it ends, and the line stays locked, so later requests to it wait too. Reads of other lines are not held up. The completion of a writeback, which is its data request, does not wait for the buffer.
    * - Read after write
@@ -976,21 +1032,28 @@ only.
      - ``ERR_STALE_EPOCH``
      - nothing; the message is dropped and ``DROP_STALE`` counts it
    * - 3
+     - region request while the home counts no credit for the region, or while the region's FIFO is full
+     - ``ERR_NO_CREDIT``
+     - nothing; the request is dropped and ``DROP_CREDIT`` counts it
+   * - 4
      - ``addr[7:6]`` differs from ``instance_id_i``
      - ``ERR_INSTANCE``
      - error answer
-   * - 4
+   * - 5
      - opcode not legal for the port
      - ``ERR_OPCODE``
      - error answer
-   * - 5
+   * - 6
      - region request whose line is in no enabled window
      - ``ERR_WINDOW``
      - error answer
 
-A dropped region response or data beat is taken (its ready is high as usual),
-so a region that keeps sending while isolated does not stall. A dropped request
-returns no credit.
+The first three checks are made in the cycle the request arrives, and a
+request that fails one of them never enters the FIFO. The others are made when
+the request leaves the FIFO or the host port register. A dropped region response
+or data beat is taken (its ready is high as usual), so a region that keeps
+sending while isolated does not stall. A dropped request returns no credit and
+does not change the home's credit count.
 
 The error answer depends only on the opcode. For ``OP_READ_SHARED``,
 ``OP_READ_UNIQUE``, ``OP_READ_OWN`` and every opcode without a name (``OP_NONE``
@@ -1080,7 +1143,8 @@ happens:
   cycle or later is dropped, counted in ``DROP_ISOLATED`` and logged as
   ``ERR_ISOLATED``.
 * Every message queued for the region, including recalls, is discarded, and its
-  outputs go idle within 2 cycles (all ``valid`` low, no credit pulses).
+  outputs go idle within 2 cycles (all ``valid`` low, no credit pulses). The
+  home's credit count of the region is 0.
 * The region's requests that have not yet been decided are cancelled and get no
   answer.
 * Every transaction waiting on the region is resolved as listed below, so other
@@ -1181,7 +1245,7 @@ ignored without an error.
      - Effect
    * - enable (bit 1)
      - isolated, or failed with its scrub done
-     - The home latches the region's window registers, sets ``region_epoch_o`` to the next epoch modulo 4, moves to active and sends ``REGION_CREDITS`` credit pulses.
+     - The home latches the region's window registers, sets ``region_epoch_o`` to the next epoch modulo 4, loads its credit count with ``REGION_CREDITS``, moves to active and sends ``REGION_CREDITS`` credit pulses.
    * - quiesce (bit 0)
      - active
      - The home moves to quiescing and stops returning credits from the next cycle.
@@ -1197,6 +1261,7 @@ Quiesce
 
 After the quiesce command, the home keeps taking the requests that the region
 sends with credits it still holds (at most ``REGION_CREDITS``) and answers them.
+Requests beyond the home's credit count are dropped as at any other time.
 Once none of the region's requests is left in the home, it walks all 512 filter
 sets once and recalls every line the region owns. The region must keep answering
 recalls, acknowledging data and accepting completions until it is isolated.
@@ -1415,6 +1480,16 @@ regions that do not exist are unmapped.
      - RO
      - 0
      - [31:0] requests, responses and data beats dropped while isolated or failed, saturating
+   * - +0x38
+     - ``DROP_CREDIT``
+     - RO
+     - 0
+     - [31:0] requests dropped because the region held no credit or its FIFO was full, saturating
+   * - +0x3C
+     - ``CREDIT_COUNT``
+     - RO
+     - 0
+     - [3:0] credits the home counts the region as holding
 
 Interrupt
 ~~~~~~~~~
@@ -1474,7 +1549,7 @@ that order are stored and the rest are counted as lost.
      - ``ERR_WINDOW``, ``ERR_INSTANCE`` and ``ERR_OPCODE`` of the request that wins the ingress arbitration
    * - 2
      - region request, one lane per region, region 0 first
-     - ``ERR_STALE_EPOCH`` and ``ERR_ISOLATED`` of a region request
+     - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED`` and ``ERR_NO_CREDIT`` of a region request
    * - 3
      - port response, one lane per port, port 0 first and the host last
      - ``ERR_STALE_EPOCH`` and ``ERR_ISOLATED`` of a region response, and ``ERR_UNEXP_RSP`` of a response whose ``trk_id`` is 64 or more
@@ -1519,7 +1594,7 @@ order, apart from the lane order of records that arrive in one cycle.
      - request's port
      - request ``addr`` as sent
      - request's ``txn_id``
-   * - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED``
+   * - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED``, ``ERR_NO_CREDIT``
      - region request
      - region's port
      - request ``addr`` as sent
@@ -1580,7 +1655,8 @@ The drop counters count messages, not records, and go on counting while the log
 is full. ``DROP_STALE`` and ``DROP_ISOLATED`` of a region count every request,
 response and data beat of that region dropped for the reason named, one per
 message, even when the region sends on all three channels in one cycle.
-``DROP_UNEXPECTED`` counts every response and data beat logged as
+``DROP_CREDIT`` of a region counts every request of that region logged as
+``ERR_NO_CREDIT``. ``DROP_UNEXPECTED`` counts every response and data beat logged as
 ``ERR_UNEXP_RSP`` or ``ERR_UNEXP_DATA``. Each counter saturates at 0xFFFFFFFF.
 
 Requester obligations
@@ -1617,7 +1693,9 @@ present, and the next snoop is answered with ``RSP_SNP_ACK``.
 A region in addition:
 
 * Sends a request only while it holds a credit, counts credits as described in
-  Flow control, and sets its count to zero whenever ``region_epoch_o`` changes.
+  Region credits, and sets its count to zero whenever ``region_epoch_o`` changes.
+  A request sent without a credit is dropped and logged and gets no answer,
+  and the home and the other requesters go on unaffected.
 * Sends its current epoch in every request, response and data beat.
 * Sends ``OP_READ_OWN`` only for a line it holds Invalid, ``OP_WRITEBACK`` and
   ``OP_EVICT`` only for a line it owns, and ``OP_WRITE_PARTIAL`` for any line.
