@@ -32,6 +32,8 @@ module cha_ingress_checker
     input logic                                                    dbuf_ing_wr_ready_q_i,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
+    input logic              [  NUM_REGIONS-1:0]                   ing_reg_credit_drop_o,
+    input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count_o,
     input logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc_i,
     input logic              [ING_ERR_LANES-1:0]                   ing_err_valid_o,
     // verilator lint_off UNUSEDSIGNAL
@@ -40,7 +42,7 @@ module cha_ingress_checker
     input logic              [    NUM_PORTS-1:0]                   src_pop,
     input logic              [              1:0]                   host_count,
     input logic              [  NUM_REGIONS-1:0]                   region_fifo_push,
-    input logic              [  NUM_REGIONS-1:0]                   region_fifo_overflow,
+    input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_return_owed,
     input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_fifo_count
 );
 
@@ -142,8 +144,75 @@ module cha_ingress_checker
       end
     end
 
-    a_no_fifo_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) !region_fifo_overflow[region]);
+    // The home's credit count
+    int   home_count;
+    logic gate_open;
+    logic request_checked;
+
+    assign home_count = int'(ing_reg_credit_count_o[region]);
+    assign gate_open = sf_ing_init_done_i && ((rcm_ing_state_i[region] == REGION_ACTIVE)
+        || (rcm_ing_state_i[region] == REGION_QUIESCING));
+    assign request_checked = port_req_valid_i[region] && gate_open
+        && (port_req_i[region].epoch == rcm_ing_epoch_i[region]);
+
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) home_count <= int'(REGION_CREDITS));
+
+    // Count, queued requests and owed returns share the credits, so the FIFO never overflows
+    a_count_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (home_count + int'(region_fifo_count[region]) + int'(region_return_owed[region]))
+        <= int'(REGION_CREDITS));
+
+    a_count_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rcm_ing_epoch_i[region] != epoch_q) |-> (home_count == int'(REGION_CREDITS)));
+
+    a_count_failed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rcm_ing_state_i[region] == REGION_FAILED) |-> (home_count == 0));
+
+    a_push_with_credit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      region_fifo_push[region] |-> request_checked && (home_count > 0));
+
+    a_count_rises_on_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) (home_count > $past(
+        home_count
+    )) && (rcm_ing_epoch_i[region] == epoch_q) |-> $past(
+        region_credit_o[region]
+    ));
+
+    a_count_falls_on_push :
+    assert property (@(posedge clk) disable iff (!rst_n) (home_count < $past(
+        home_count
+    )) && (rcm_ing_state_i[region] != REGION_FAILED) |-> $past(
+        region_fifo_push[region]
+    ));
+
+    a_credit_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      request_checked && !region_fifo_push[region] |->
+        ing_reg_credit_drop_o[region] && (home_count == 0));
+
+    // A region that keeps to its credits never has a request dropped for want of one
+    // A request sent without a credit can spend a credit that the region counts later, so the
+    // check waits for the next epoch after one.
+    logic overrun_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        overrun_q <= 1'b0;
+      end else if (rcm_ing_epoch_i[region] != epoch_q) begin
+        overrun_q <= request_checked && (credits_base == 0);
+      end else if (request_checked && (credits_base == 0)) begin
+        overrun_q <= 1'b1;
+      end
+    end
+
+    a_count_covers_region :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gate_open && !overrun_q |-> (credits_base <= home_count));
 
     a_credit_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,15 +244,18 @@ module cha_ingress_checker
     // Each drop is counted once, and each has its record
     int stale_records;
     int isolated_records;
+    int credit_records;
 
     always_comb begin
       stale_records = 0;
       isolated_records = 0;
+      credit_records = 0;
       for (int lane = 0; lane < ING_ERR_LANES; lane++) begin
         if (ing_err_valid_o[lane] && (lane >= ING_LANE_REQ)
             && (ing_err_o[lane].port == cha_port_t'(region))) begin
           stale_records += int'(ing_err_o[lane].code == ERR_STALE_EPOCH);
           isolated_records += int'(ing_err_o[lane].code == ERR_ISOLATED);
+          credit_records += int'(ing_err_o[lane].code == ERR_NO_CREDIT);
         end
       end
     end
@@ -195,6 +267,21 @@ module cha_ingress_checker
     a_isolated_count :
     assert property (@(posedge clk) disable iff (!rst_n)
       int'(ing_reg_isolated_drop_o[region]) == isolated_records);
+
+    a_credit_drop_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ing_reg_credit_drop_o[region]) == credit_records);
+
+    c_credit_drop :
+    cover property (@(posedge clk) disable iff (!rst_n) ing_reg_credit_drop_o[region]);
+
+    c_credit_drop_with_return :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      ing_reg_credit_drop_o[region] && region_credit_o[region]);
+
+    c_credit_drop_quiescing :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      ing_reg_credit_drop_o[region] && (rcm_ing_state_i[region] == REGION_QUIESCING));
 
     c_refill :
     cover property (@(posedge clk) disable iff (!rst_n) rcm_ing_credit_refill_i[region]);

@@ -24,6 +24,8 @@ module cha_ingress
     output logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle_o,
     output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
     output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
+    output logic              [  NUM_REGIONS-1:0]                   ing_reg_credit_drop_o,
+    output logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count_o,
     output logic                                                    ing_trk_req_valid_c2_o,
     output cha_ing_req_t                                            ing_trk_req_c2_o,
     input  logic                                                    trk_ing_req_ready_c2_i,
@@ -51,16 +53,17 @@ module cha_ingress
   cha_err_e     [   NUM_PORTS-1:0]               src_error;
   logic         [   NUM_PORTS-1:0]               src_pop;
   logic                                          host_push_ready;
-  // The bound checker reads the host FIFO count and the region push and overflow flags
+  // The bound checker reads the host FIFO count, the region pushes and the credits owed
   // verilator lint_off UNUSEDSIGNAL
   logic         [HOST_COUNT_W-1:0]               host_count;
   logic         [ NUM_REGIONS-1:0]               region_fifo_push;
-  logic         [ NUM_REGIONS-1:0]               region_fifo_overflow;
+  logic         [ NUM_REGIONS-1:0][CREDIT_W-1:0] region_return_owed;
   // verilator lint_on UNUSEDSIGNAL
 
   // Region ports
   logic         [ NUM_REGIONS-1:0]               region_req_stale_drop;
   logic         [ NUM_REGIONS-1:0]               region_req_isolated_drop;
+  logic         [ NUM_REGIONS-1:0]               region_req_credit_drop;
   logic         [ NUM_REGIONS-1:0][CREDIT_W-1:0] region_fifo_count;
   logic         [ NUM_REGIONS-1:0]               region_gate_open;
 
@@ -194,10 +197,13 @@ module cha_ingress
         .req_i              (port_req_i[region]),
         .req_stale_drop_o   (region_req_stale_drop[region]),
         .req_isolated_drop_o(region_req_isolated_drop[region]),
+        .req_credit_drop_o  (region_req_credit_drop[region]),
         .head_valid_o       (src_valid[region]),
         .head_o             (src_req[region]),
         .head_pop_i         (src_pop[region]),
         .credit_o           (region_credit_o[region]),
+        .credit_count_o     (ing_reg_credit_count_o[region]),
+        .return_owed_o      (region_return_owed[region]),
         .rsp_stale_drop_i   (rsp_stale_drop[region]),
         .rsp_isolated_drop_i(rsp_isolated_drop[region]),
         .dat_stale_drop_i   (dat_stale_drop[region]),
@@ -205,9 +211,10 @@ module cha_ingress
         .stale_drop_o       (ing_reg_stale_drop_o[region]),
         .isolated_drop_o    (ing_reg_isolated_drop_o[region]),
         .fifo_push_o        (region_fifo_push[region]),
-        .fifo_overflow_o    (region_fifo_overflow[region]),
         .fifo_count_o       (region_fifo_count[region])
     );
+
+    assign ing_reg_credit_drop_o[region] = region_req_credit_drop[region];
 
     assign src_error[region] = check_request(
         src_req[region].opcode,
@@ -462,9 +469,10 @@ module cha_ingress
 
     for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
       ing_err_valid_o[ING_LANE_REQ+region] = region_req_stale_drop[region]
-          || region_req_isolated_drop[region];
+          || region_req_isolated_drop[region] || region_req_credit_drop[region];
       ing_err_o[ING_LANE_REQ+region] = make_record(
-        region_req_stale_drop[region] ? ERR_STALE_EPOCH : ERR_ISOLATED,
+        region_req_stale_drop[region] ? ERR_STALE_EPOCH
+            : (region_req_isolated_drop[region] ? ERR_ISOLATED : ERR_NO_CREDIT),
         cha_port_t'(region),
         port_req_i[region].addr,
         port_req_i[region].txn_id

@@ -231,7 +231,8 @@ package cha_pkg;
     ERR_MEM_RRESP   = 4'h8,
     ERR_MEM_BRESP   = 4'h9,
     ERR_MEM_POISON  = 4'ha,
-    ERR_TIMEOUT     = 4'hb
+    ERR_TIMEOUT     = 4'hb,
+    ERR_NO_CREDIT   = 4'hc
   } cha_err_e;
 
   typedef struct packed {

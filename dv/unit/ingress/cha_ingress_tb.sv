@@ -36,6 +36,8 @@ module cha_ingress_tb;
   logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle;
   logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
   logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
+  logic              [  NUM_REGIONS-1:0]                   ing_reg_credit_drop;
+  logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count;
   logic                                                    ing_trk_req_valid_c2;
   cha_ing_req_t                                            ing_trk_req_c2;
   logic                                                    trk_ing_req_ready_c2;
@@ -75,6 +77,8 @@ module cha_ingress_tb;
       .ing_rcm_idle_o         (ing_rcm_idle),
       .ing_reg_stale_drop_o   (ing_reg_stale_drop),
       .ing_reg_isolated_drop_o(ing_reg_isolated_drop),
+      .ing_reg_credit_drop_o  (ing_reg_credit_drop),
+      .ing_reg_credit_count_o (ing_reg_credit_count),
       .ing_trk_req_valid_c2_o (ing_trk_req_valid_c2),
       .ing_trk_req_c2_o       (ing_trk_req_c2),
       .trk_ing_req_ready_c2_i (trk_ing_req_ready_c2),
@@ -121,6 +125,13 @@ module cha_ingress_tb;
   int           alloc_checks;
   int           host_takes;
   int           cycles_busy;
+
+  // The home's credit count as the specification defines it, and the requests it drops
+  int           home_count     [NUM_REGIONS];
+  int           refill_owed    [NUM_REGIONS];
+  cha_epoch_t   count_epoch    [NUM_REGIONS];
+  int           credit_drops   [NUM_REGIONS];
+  cha_req_t     credit_dropped [NUM_REGIONS] [$];
 
   // Reference check of a request, from the port rules
   function automatic cha_err_e expected_error(int port, cha_req_t request);
@@ -224,6 +235,7 @@ module cha_ingress_tb;
         if (ing_err_valid[lane]) begin
           cha_err_e code;
           code = ing_err[lane].code;
+          if (code == ERR_NO_CREDIT) check_credit_record(lane);
           check(int'(ing_err[lane].port) == lane_port(lane), $sformatf(
                 "lane %0d record names port %0d", lane, ing_err[lane].port));
           if (records_seen.exists(code)) records_seen[code]++;
@@ -237,6 +249,7 @@ module cha_ingress_tb;
         end
       end
       for (int region = 0; region < NUM_REGIONS; region++) begin
+        update_home_count(region);
         if (region_credit[region]) begin
           credits_seen[region]++;
           credits_held[region]++;
@@ -314,6 +327,80 @@ module cha_ingress_tb;
   endfunction
 
 
+  // Credit count of this cycle: full in the first cycle of a new epoch, zero while failed
+  function automatic int count_now(int region);
+    if (rcm_state[region] == REGION_FAILED) return 0;
+    if (rcm_epoch[region] != count_epoch[region]) return REGION_CREDITS;
+    return home_count[region];
+  endfunction
+
+  function automatic bit gate_open(int region);
+    return sf_init_done
+        && ((rcm_state[region] == REGION_ACTIVE) || (rcm_state[region] == REGION_QUIESCING));
+  endfunction
+
+  // Update the count from the events of this cycle, the arrival checked first
+  function automatic void update_home_count(int region);
+    int count;
+    bit taken;
+    bit returned;
+    count = count_now(region);
+    check(int'(ing_reg_credit_count[region]) == count, $sformatf(
+          "region %0d credit count %0d, expected %0d", region, ing_reg_credit_count[region], count
+          ));
+    credit_drops[region] += int'(ing_reg_credit_drop[region]);
+    taken = port_req_valid[region] && gate_open(region) &&
+        (port_req[region].epoch == rcm_epoch[region]) && (count > 0);
+    returned = region_credit[region] && (refill_owed[region] == 0);
+    if (rcm_epoch[region] != count_epoch[region]) begin
+      refill_owed[region] = REGION_CREDITS;
+    end else if (rcm_state[region] != REGION_ACTIVE) begin
+      refill_owed[region] = 0;
+    end else if (region_credit[region] && !returned) begin
+      refill_owed[region]--;
+    end
+    home_count[region]  = count - int'(taken) + int'(returned);
+    count_epoch[region] = rcm_epoch[region];
+  endfunction
+
+  // A credit record names the region, and the address and ID of the dropped request
+  function automatic void check_credit_record(int lane);
+    int region;
+    cha_req_t dropped;
+    region = lane - ING_LANE_REQ;
+    if (lane < ING_LANE_REQ || region >= NUM_REGIONS || credit_dropped[region].size() == 0) begin
+      check(1'b0, $sformatf("unexpected ERR_NO_CREDIT record on lane %0d", lane));
+      return;
+    end
+    dropped = credit_dropped[region].pop_front();
+    check((ing_err[lane].addr == dropped.addr) && (ing_err[lane].txn_id == dropped.txn_id),
+          $sformatf(
+          "region %0d credit record addr 0x%0h ID %0d, expected 0x%0h ID %0d",
+          region,
+          ing_err[lane].addr,
+          ing_err[lane].txn_id,
+          dropped.addr,
+          dropped.txn_id
+          ));
+  endfunction
+
+  // Region request sent with or without a credit, expected as the port checks decide
+  // Returns 1 if the request is expected to enter the FIFO.
+  function automatic bit expect_region(int region, cha_req_t request);
+    if (!gate_open(region)) begin
+      expect_error(ERR_ISOLATED);
+    end else if (request.epoch != rcm_epoch[region]) begin
+      expect_error(ERR_STALE_EPOCH);
+    end else if (count_now(region) == 0) begin
+      expect_error(ERR_NO_CREDIT);
+      credit_dropped[region].push_back(request);
+    end else begin
+      expect_request(region, request);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Host request driver
   task automatic send_host(cha_req_t request);
     port_req_valid[HOST_PORT] = 1'b1;
@@ -344,6 +431,18 @@ module cha_ingress_tb;
     @(posedge clk);
     #1;
     port_rsp_valid[port] = 1'b0;
+  endtask
+
+  // Region request sent whether or not the region holds a credit
+  task automatic send_unchecked(int region, cha_req_t request, output bit taken);
+    taken = expect_region(region, request);
+    port_req_valid[region] = 1'b1;
+    port_req[region] = request;
+    // A message of an earlier epoch spent a credit of that epoch, which the region no longer counts
+    if (credits_held[region] > 0 && request.epoch == rcm_epoch[region]) credits_held[region]--;
+    @(posedge clk);
+    #1;
+    port_req_valid[region] = 1'b0;
   endtask
 
   task automatic send_dat(int port, cha_dat_t beat);
@@ -779,6 +878,288 @@ module cha_ingress_tb;
           "%0d of 100 allocations checked", alloc_checks - checks_before));
   endtask
 
+  // Isolate a drained region and enable it, then wait for its credits
+  task automatic restart_region(int region);
+    wait_drained();
+    rcm_state[region] = REGION_ISOLATED;
+    step(1);
+    enable_region(region);
+    step(REGION_CREDITS + 2);
+    check(credits_held[region] == REGION_CREDITS, $sformatf(
+          "region %0d holds %0d credits after enable", region, credits_held[region]));
+  endtask
+
+  // Send requests one a cycle, and return how many the port was expected to drop
+  task automatic send_burst(int region, int count, int serial, output int dropped);
+    dropped = 0;
+    for (int index = 0; index < count; index++) begin
+      bit taken;
+      send_unchecked(region, make_request(region, serial + index, 1'b1), taken);
+      dropped += int'(!taken);
+    end
+  endtask
+
+  task automatic check_credit_drops(int region, int drops_before, int expected, string what);
+    check(credit_drops[region] - drops_before == expected, $sformatf(
+          "%s: %0d requests of region %0d counted as dropped, expected %0d",
+          what,
+          credit_drops[region] - drops_before,
+          region,
+          expected
+          ));
+  endtask
+
+  // Requests beyond the credits of an active region, with the FIFO full and with it empty
+  task automatic test_credit_overrun_active();
+    int region;
+    int drops_before;
+    int taken_before;
+    int dropped;
+    int sent;
+    region = 1;
+    $display("ingress: requests beyond the credits of an active region");
+    restart_region(region);
+
+    // Fill the FIFO behind a stalled tracker, then send four more
+    drops_before = credit_drops[region];
+    taken_before = taken_per_port[region];
+    tracker_stall = 1'b1;
+    sent = 0;
+    while (credits_held[region] > 0) begin
+      bit taken;
+      send_unchecked(region, make_request(region, 500 + sent, 1'b1), taken);
+      check(taken, "a request sent with a credit enters the FIFO");
+      sent++;
+    end
+    check(sent == REGION_CREDITS + 1, $sformatf(
+          "%0d requests fill stage c2 and the FIFO, expected %0d", sent, REGION_CREDITS + 1));
+    check(ing_reg_credit_count[region] == '0, "no credit counted with the FIFO full");
+    send_burst(region, 4, 520, dropped);
+    check(dropped == 4, $sformatf("%0d of 4 requests on a full FIFO dropped", dropped));
+    step(2);
+    check_credit_drops(region, drops_before, 4, "full FIFO");
+    tracker_stall = 1'b0;
+    wait_drained();
+    check(taken_per_port[region] - taken_before == sent, $sformatf(
+          "%0d requests reached the tracker, expected %0d",
+          taken_per_port[region] - taken_before,
+          sent
+          ));
+
+    // Spend the enable's credits before any has arrived, so the FIFO drains while the count is 0
+    wait_drained();
+    rcm_state[region] = REGION_ISOLATED;
+    step(1);
+    drops_before = credit_drops[region];
+    rcm_state[region] = REGION_ACTIVE;
+    rcm_epoch[region] = rcm_epoch[region] + 1'b1;
+    rcm_credit_refill[region] = 1'b1;
+    credits_held[region] = 0;
+    begin
+      bit taken;
+      send_unchecked(region, make_request(region, 540, 1'b1), taken);
+      check(taken, "a request in the first cycle of a new epoch is checked against the full count");
+    end
+    rcm_credit_refill[region] = 1'b0;
+    send_burst(region, REGION_CREDITS + 3, 541, dropped);
+    check(dropped >= 2, $sformatf("%0d requests dropped after the enable's credits", dropped));
+    step(2);
+    check_credit_drops(region, drops_before, dropped, "after an enable");
+    wait_drained();
+    step(REGION_CREDITS * 2);
+  endtask
+
+  // A request that arrives with the count at 0 in the cycle a credit returns is dropped
+  task automatic test_credit_same_cycle();
+    int region;
+    int drops_before;
+    int guard;
+    bit taken;
+    region = 2;
+    $display("ingress: request without a credit in the cycle a credit returns");
+    restart_region(region);
+    tracker_stall = 1'b1;
+    while (credits_held[region] > 0) send_unchecked(region, make_request(region, 560, 1'b1), taken);
+    step(4);
+    check(credits_held[region] == 0 && ing_reg_credit_count[region] == '0,
+          "region and home count no credit");
+
+    // Let the tracker take one request, then send in the cycle of the credit pulse
+    drops_before  = credit_drops[region];
+    tracker_stall = 1'b0;
+    step(1);
+    tracker_stall = 1'b1;
+    guard = 0;
+    while (!region_credit[region] && guard < 10) begin
+      step(1);
+      guard++;
+    end
+    check(region_credit[region], "a credit pulse follows the tracker's take");
+    send_unchecked(region, make_request(region, 580, 1'b1), taken);
+    check(!taken, "request in the pulse cycle expected dropped");
+    check_credit_drops(region, drops_before, 1, "same-cycle return");
+    check(ing_reg_credit_count[region] == CREDIT_W'(1), "the returned credit counts next cycle");
+    send_unchecked(region, make_request(region, 581, 1'b1), taken);
+    check(taken, "request after the pulse enters the FIFO");
+    tracker_stall = 1'b0;
+    wait_drained();
+    step(REGION_CREDITS * 2);
+  endtask
+
+  // A stale request takes no credit
+  task automatic test_credit_stale();
+    int region;
+    int drops_before;
+    int dropped;
+    int count;
+    int sent;
+    cha_req_t request;
+    bit taken;
+    region = 2;
+    $display("ingress: a stale request takes no credit");
+    restart_region(region);
+    count = credits_held[region];
+    drops_before = credit_drops[region];
+    tracker_stall = 1'b1;
+    request = make_request(region, 600, 1'b1);
+    request.epoch = rcm_epoch[region] - 1'b1;
+    send_unchecked(region, request, taken);
+    check(int'(ing_reg_credit_count[region]) == count, "count unchanged by a stale request");
+    sent = 0;
+    while (credits_held[region] > 0) begin
+      send_unchecked(region, make_request(region, 601 + sent, 1'b1), taken);
+      check(taken, "every credit is still usable after a stale request");
+      sent++;
+    end
+    send_burst(region, 1, 620, dropped);
+    check(dropped == 1, "a request beyond the credits after a stale one is dropped");
+    step(2);
+    check_credit_drops(region, drops_before, 1, "stale");
+    tracker_stall = 1'b0;
+    wait_drained();
+    step(REGION_CREDITS * 2);
+  endtask
+
+  // Requests beyond the credits of a quiescing region
+  task automatic test_credit_overrun_quiesce();
+    int region;
+    int drops_before;
+    int seen_before;
+    int dropped;
+    int held;
+    region = 1;
+    $display("ingress: requests beyond the credits of a quiescing region");
+    restart_region(region);
+    tracker_random = 1'b1;
+    rcm_state[region] = REGION_QUIESCING;
+    held = credits_held[region];
+    drops_before = credit_drops[region];
+    seen_before = credits_seen[region];
+    send_burst(region, held + 4, 620, dropped);
+    check(dropped == 4, $sformatf("%0d of %0d requests dropped while quiescing", dropped, held + 4
+          ));
+    wait_drained();
+    step(4);
+    tracker_random = 1'b0;
+    check_credit_drops(region, drops_before, 4, "quiescing");
+    check(credits_seen[region] == seen_before, "no credit returned while quiescing");
+    check(ing_reg_credit_count[region] == '0, "quiesced region counts no credit");
+
+    // Isolation keeps the count, and an enable loads it full
+    rcm_state[region] = REGION_ISOLATED;
+    step(2);
+    check(ing_reg_credit_count[region] == '0, "isolated region keeps its count");
+    @(posedge clk);
+    #1;
+    rcm_state[region] = REGION_ACTIVE;
+    rcm_epoch[region] = rcm_epoch[region] + 1'b1;
+    rcm_credit_refill[region] = 1'b1;
+    credits_held[region] = 0;
+    #1;
+    check(int'(ing_reg_credit_count[region]) == REGION_CREDITS,
+          "count full in the cycle the new epoch appears");
+    step(1);
+    rcm_credit_refill[region] = 1'b0;
+    step(REGION_CREDITS + 2);
+  endtask
+
+  // Quiesce, isolation and re-enable while the region keeps sending, with and without credits
+  task automatic test_credit_reenable();
+    int region;
+    int drops_before;
+    int expected_drops;
+    region = 0;
+    $display("ingress: re-enable in mid-traffic");
+    restart_region(region);
+    drops_before   = credit_drops[region];
+    expected_drops = 0;
+    tracker_random = 1'b1;
+    for (int cycle_index = 0; cycle_index < 160; cycle_index++) begin
+      bit taken;
+      bit send;
+      cha_req_t request;
+
+      // Change the region's state at fixed points of the stream
+      if (cycle_index == 40) rcm_state[region] = REGION_QUIESCING;
+      if (cycle_index == 80) begin
+        check(ing_rcm_idle[region], "quiescing region drained within 40 cycles");
+        rcm_state[region] = REGION_ISOLATED;
+      end
+      if (cycle_index == 90) begin
+        rcm_state[region] = REGION_ACTIVE;
+        rcm_epoch[region] = rcm_epoch[region] + 1'b1;
+        rcm_credit_refill[region] = 1'b1;
+        credits_held[region] = 0;
+      end
+      if (cycle_index == 91) rcm_credit_refill[region] = 1'b0;
+
+      // Send with a credit most of the time, and sometimes without one or with the old epoch
+      send = (credits_held[region] > 0) ? ($urandom_range(3) != 0) : ($urandom_range(2) == 0);
+      if (send) begin
+        request = make_request(region, 700 + cycle_index, 1'b1);
+        if ($urandom_range(9) == 0) request.epoch = rcm_epoch[region] - 1'b1;
+        if (gate_open(region) && request.epoch == rcm_epoch[region] && count_now(region) == 0) begin
+          expected_drops++;
+        end
+        send_unchecked(region, request, taken);
+      end else begin
+        step(1);
+      end
+    end
+    tracker_random = 1'b0;
+    wait_drained();
+    step(4);
+    check(expected_drops > 0, "the stream sent requests without a credit");
+    check_credit_drops(region, drops_before, expected_drops, "re-enable in mid-traffic");
+  endtask
+
+  // A failure zeroes the count, and the enable after it loads it full
+  task automatic test_credit_failure();
+    int region;
+    bit taken;
+    region = FAIL_REGION;
+    $display("ingress: failure zeroes the credit count");
+    restart_region(region);
+    send_unchecked(region, make_request(region, 900, 1'b1), taken);
+    send_unchecked(region, make_request(region, 901, 1'b1), taken);
+    wait_drained();
+    check(ing_reg_credit_count[region] != '0, "count above zero before the failure");
+    rcm_state[region] = REGION_FAILED;
+    #1;
+    check(ing_reg_credit_count[region] == '0, "count zero in the failure cycle");
+    send_unchecked(region, make_request(region, 902, 1'b1), taken);
+    step(4);
+    check(ing_reg_credit_count[region] == '0, "count zero while failed");
+    wait_drained();
+    rcm_state[region] = REGION_ISOLATED;
+    step(2);
+    check(ing_reg_credit_count[region] == '0, "count stays zero after the failure");
+    enable_region(region);
+    check(int'(ing_reg_credit_count[region]) == REGION_CREDITS, "count full after the enable");
+    step(REGION_CREDITS + 2);
+    check(credits_held[region] == REGION_CREDITS, "credits sent after a failure and enable");
+  endtask
+
   // Main sequence
   initial begin
     port_req_valid = '0;
@@ -809,6 +1190,10 @@ module cha_ingress_tb;
     for (int region = 0; region < NUM_REGIONS; region++) begin
       credits_seen[region] = 0;
       credits_held[region] = 0;
+      home_count[region] = 0;
+      refill_owed[region] = 0;
+      count_epoch[region] = '0;
+      credit_drops[region] = 0;
       stale_pulses[region] = 0;
       isolated_pulses[region] = 0;
     end
@@ -828,6 +1213,12 @@ module cha_ingress_tb;
     test_mixed();
     test_txn_table();
     test_error_flood();
+    test_credit_overrun_active();
+    test_credit_same_cycle();
+    test_credit_stale();
+    test_credit_overrun_quiesce();
+    test_credit_reenable();
+    test_credit_failure();
 
     if (errors == 0) begin
       $display("TEST cha_ingress_tb PASSED (%0d checks)", checks);
