@@ -43,6 +43,8 @@
 #define CHA_REGION_CREDITS 0x2Cu
 #define CHA_REGION_DROP_STALE 0x30u
 #define CHA_REGION_DROP_ISOLATED 0x34u
+#define CHA_REGION_DROP_CREDIT 0x38u
+#define CHA_REGION_CREDIT_COUNT 0x3Cu
 
 /* CONFIG fields */
 #define CHA_CONFIG_REGIONS_SHIFT 0u
@@ -97,6 +99,7 @@
 #define CHA_ERR_MEM_BRESP 0x9u
 #define CHA_ERR_MEM_POISON 0xAu
 #define CHA_ERR_TIMEOUT 0xBu
+#define CHA_ERR_NO_CREDIT 0xCu
 
 /* Port numbers in error records */
 #define CHA_PORT_REGION(region) ((uint32_t)(region))
@@ -115,6 +118,9 @@
 /* Region CMD bits */
 #define CHA_CMD_QUIESCE (1u << 0)
 #define CHA_CMD_ENABLE (1u << 1)
+
+/* CREDIT_COUNT field */
+#define CHA_CREDIT_COUNT_MASK 0x0000000Fu
 
 /* Window registers hold line addresses: bits [5:0] of the LO words read as zero */
 #define CHA_WIN_LO_MASK 0xFFFFFFC0u

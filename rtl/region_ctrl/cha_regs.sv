@@ -30,6 +30,8 @@ module cha_regs
     output logic              [WALK_LIMIT_W-1:0]                   reg_walk_limit_o,
     input  logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_i,
     input  logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_i,
+    input  logic              [ NUM_REGIONS-1:0]                   ing_reg_credit_drop_i,
+    input  logic              [ NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count_i,
     input  logic                                                   mem_reg_error_i,
     input  logic              [   ERR_LANES-1:0]                   err_valid_i,
     input  cha_err_rec_t      [   ERR_LANES-1:0]                   err_rec_i
@@ -64,6 +66,8 @@ module cha_regs
   localparam logic [5:0] REG_CREDITS = 6'h2c;
   localparam logic [5:0] REG_DROP_STALE = 6'h30;
   localparam logic [5:0] REG_DROP_ISOLATED = 6'h34;
+  localparam logic [5:0] REG_DROP_CREDIT = 6'h38;
+  localparam logic [5:0] REG_CREDIT_COUNT = 6'h3c;
 
   // Register values
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4348_0001;
@@ -116,6 +120,7 @@ module cha_regs
   logic         [ NUM_REGIONS-1:0]                command_enable;
   logic         [ NUM_REGIONS-1:0][COUNTER_W-1:0] drop_stale_q;
   logic         [ NUM_REGIONS-1:0][COUNTER_W-1:0] drop_isolated_q;
+  logic         [ NUM_REGIONS-1:0][COUNTER_W-1:0] drop_credit_q;
   logic         [   COUNTER_W-1:0]                drop_unexpected_q;
   logic         [   ERR_LANES-1:0]                unexpected_lane;
   logic         [LANE_COUNT_W-1:0]                unexpected_events;
@@ -228,6 +233,8 @@ module cha_regs
         REG_CREDITS: read_value = APB_DATA_W'(REGION_CREDITS);
         REG_DROP_STALE: read_value = drop_stale_q[region_index];
         REG_DROP_ISOLATED: read_value = drop_isolated_q[region_index];
+        REG_DROP_CREDIT: read_value = drop_credit_q[region_index];
+        REG_CREDIT_COUNT: read_value[CREDIT_W-1:0] = ing_reg_credit_count_i[region_index];
         default: addr_mapped = 1'b0;
       endcase
     end else begin
@@ -418,6 +425,7 @@ module cha_regs
       if (!rst_n) begin
         drop_stale_q[region] <= '0;
         drop_isolated_q[region] <= '0;
+        drop_credit_q[region] <= '0;
       end else begin
         if (ing_reg_stale_drop_i[region] != '0) begin
           drop_stale_q[region] <=
@@ -426,6 +434,9 @@ module cha_regs
         if (ing_reg_isolated_drop_i[region] != '0) begin
           drop_isolated_q[region] <=
               saturating_add(drop_isolated_q[region], COUNTER_W'(ing_reg_isolated_drop_i[region]));
+        end
+        if (ing_reg_credit_drop_i[region]) begin
+          drop_credit_q[region] <= saturating_add(drop_credit_q[region], COUNTER_W'(1));
         end
       end
     end

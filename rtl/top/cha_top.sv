@@ -157,6 +157,8 @@ module cha_top
   logic [NUM_REGIONS-1:0] ing_rcm_idle;
   logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
   logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
+  logic [NUM_REGIONS-1:0]                   ing_reg_credit_drop;
+  logic [NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count;
   logic [NUM_TRACKERS-1:0][TXN_ID_W-1:0]    ing_mem_txn_id;
   logic         [ING_ERR_LANES-1:0] ing_err_valid;
   cha_err_rec_t [ING_ERR_LANES-1:0] ing_err;
@@ -280,6 +282,8 @@ module cha_top
     .ing_rcm_idle_o          (ing_rcm_idle),
     .ing_reg_stale_drop_o    (ing_reg_stale_drop),
     .ing_reg_isolated_drop_o (ing_reg_isolated_drop),
+    .ing_reg_credit_drop_o   (ing_reg_credit_drop),
+    .ing_reg_credit_count_o  (ing_reg_credit_count),
     .ing_trk_req_valid_c2_o  (ing_trk_req_valid_c2),
     .ing_trk_req_c2_o        (ing_trk_req_c2),
     .trk_ing_req_ready_c2_i  (trk_ing_req_ready_c2),
@@ -603,6 +607,8 @@ module cha_top
     .reg_walk_limit_o        (reg_walk_limit),
     .ing_reg_stale_drop_i    (ing_reg_stale_drop),
     .ing_reg_isolated_drop_i (ing_reg_isolated_drop),
+    .ing_reg_credit_drop_i   (ing_reg_credit_drop),
+    .ing_reg_credit_count_i  (ing_reg_credit_count),
     .mem_reg_error_i         (mem_reg_error),
     .err_valid_i             (err_valid),
     .err_rec_i               (err_rec)

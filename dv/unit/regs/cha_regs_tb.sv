@@ -39,6 +39,8 @@ module cha_regs_tb;
   logic              [WALK_LIMIT_W-1:0]                   reg_walk_limit;
   logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
   logic              [ NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
+  logic              [ NUM_REGIONS-1:0]                   ing_reg_credit_drop;
+  logic              [ NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count;
   logic                                                   mem_reg_error;
   logic              [   ERR_LANES-1:0]                   err_valid;
   cha_err_rec_t      [   ERR_LANES-1:0]                   err_rec;
@@ -68,6 +70,8 @@ module cha_regs_tb;
       .reg_walk_limit_o       (reg_walk_limit),
       .ing_reg_stale_drop_i   (ing_reg_stale_drop),
       .ing_reg_isolated_drop_i(ing_reg_isolated_drop),
+      .ing_reg_credit_drop_i  (ing_reg_credit_drop),
+      .ing_reg_credit_count_i (ing_reg_credit_count),
       .mem_reg_error_i        (mem_reg_error),
       .err_valid_i            (err_valid),
       .err_rec_i              (err_rec)
@@ -225,6 +229,8 @@ module cha_regs_tb;
       expect_reg(region_addr(region, 12'h2c), 32'(REGION_CREDITS), "CREDITS");
       expect_reg(region_addr(region, 12'h30), 32'h0, "DROP_STALE");
       expect_reg(region_addr(region, 12'h34), 32'h0, "DROP_ISOLATED");
+      expect_reg(region_addr(region, 12'h38), 32'h0, "DROP_CREDIT");
+      expect_reg(region_addr(region, 12'h3c), 32'h0, "CREDIT_COUNT");
     end
     check(reg_rcm_window == '0, "window outputs at reset");
   endtask
@@ -338,7 +344,7 @@ module cha_regs_tb;
     read_reg(12'h0fc, data, 1'b1);
     read_reg(12'h011, data, 1'b1);
     read_reg(REGION_BLOCK + REGION_STRIDE * 12'(NUM_REGIONS), data, 1'b1);
-    read_reg(region_addr(0, 12'h38), data, 1'b1);
+    read_reg(region_addr(0, 12'h3a), data, 1'b1);
     read_reg(12'hffc, data, 1'b1);
     write_reg(12'h000, 32'h0, 1'b1);
     write_reg(12'h004, 32'h0, 1'b1);
@@ -352,6 +358,8 @@ module cha_regs_tb;
     write_reg(region_addr(1, 12'h2c), 32'h0, 1'b1);
     write_reg(region_addr(1, 12'h30), 32'h0, 1'b1);
     write_reg(region_addr(1, 12'h34), 32'h0, 1'b1);
+    write_reg(region_addr(1, 12'h38), 32'h0, 1'b1);
+    write_reg(region_addr(1, 12'h3c), 32'h0, 1'b1);
     expect_reg(12'h000, 32'h4348_0001, "ID after a refused write");
     expect_reg(region_addr(1, 12'h2c), 32'(REGION_CREDITS), "CREDITS after a refused write");
     read_reg(12'h040, data);
@@ -562,6 +570,42 @@ module cha_regs_tb;
     expect_reg(12'h044, 32'(ERR_LANES + 2), "DROP_UNEXPECTED");
   endtask
 
+  // Credit drops add one a cycle, and the credit count reads through
+  task automatic test_credit_registers();
+    $display("regs: credit drops and credit count");
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      repeat (3 * region + 2) begin
+        @(posedge clk);
+        #1;
+        ing_reg_credit_drop[region] = 1'b1;
+        @(posedge clk);
+        #1;
+        ing_reg_credit_drop = '0;
+      end
+    end
+    @(posedge clk);
+    #1;
+    ing_reg_credit_drop = '1;
+    repeat (500) @(posedge clk);
+    #1;
+    ing_reg_credit_drop = '0;
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      expect_reg(region_addr(region, 12'h38), 32'(3 * region + 2 + 500), "DROP_CREDIT");
+      expect_reg(region_addr(region, 12'h30), 32'(region + 5 + ((region == 0) ? 3000 : 0)),
+                 "DROP_STALE unchanged by credit drops");
+    end
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      ing_reg_credit_count[region] = CREDIT_W'((region + 1) % (REGION_CREDITS + 1));
+    end
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      expect_reg(region_addr(region, 12'h3c), 32'((region + 1) % (REGION_CREDITS + 1)),
+                 "CREDIT_COUNT");
+    end
+    ing_reg_credit_count = '1;
+    expect_reg(region_addr(1, 12'h3c), 32'((1 << CREDIT_W) - 1), "CREDIT_COUNT all ones");
+    ing_reg_credit_count = '0;
+  endtask
+
   // Main sequence
   initial begin
     apb_psel = 1'b0;
@@ -577,6 +621,8 @@ module cha_regs_tb;
     rcm_reg_failed = '0;
     ing_reg_stale_drop = '0;
     ing_reg_isolated_drop = '0;
+    ing_reg_credit_drop = '0;
+    ing_reg_credit_count = '0;
     mem_reg_error = 1'b0;
     err_valid = '0;
     err_rec = '0;
@@ -599,6 +645,7 @@ module cha_regs_tb;
     test_error_log();
     test_log_lanes();
     test_counters();
+    test_credit_registers();
 
     if (errors == 0) begin
       $display("TEST cha_regs_tb PASSED (%0d checks)", checks);

@@ -212,7 +212,8 @@ same("log depth (spec, header, RTL)", int(depth.group(1)) if depth else "missing
 # Single-field registers
 for name, macro in (("TIMEOUT", "CHA_TIMEOUT_MASK"), ("WALK_LIMIT", "CHA_WALK_LIMIT_MASK"),
                     ("ERRLOG_ADDR_HI", "CHA_ERRLOG_ADDR_HI_MASK"),
-                    ("WIN0_BASE_HI", "CHA_WIN_HI_MASK"), ("WIN0_BASE_LO", "CHA_WIN_LO_MASK")):
+                    ("WIN0_BASE_HI", "CHA_WIN_HI_MASK"), ("WIN0_BASE_LO", "CHA_WIN_LO_MASK"),
+                    ("CREDIT_COUNT", "CHA_CREDIT_COUNT_MASK")):
     table = global_table if name in global_table else region_table
     parsed = fields(table[name]["fields"])
     same(f"{name} field mask (spec, header)", mask(parsed[0][0], parsed[0][1]),
