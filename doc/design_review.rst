@@ -330,3 +330,25 @@ limit of 1; a failure with 8 hand-offs queued or with a hand-off recall held; an
 a reset while a late read-own's acknowledge is held. Each was run as a directed
 case or shown from the code, and 16 existing quiesce and failure tests passed on
 the changed design.
+
+Review of the changes after release
+-----------------------------------
+
+A reviewer who had not written them read the requirements and the architecture's
+changes after the release, which include dropping region requests sent without
+a credit, and worked cases through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C3
+     - The home's credit count of a region was undefined across quiesce, re-enable and failure. Counting every credit pulse let the count reach 13 after a re-enable, and charging a request with a stale epoch left the home one credit short, so the region's last request was dropped and the region waited for ever.
+     - serious
+     - The count loads ``REGION_CREDITS`` in the cycle the new epoch appears, is zero at reset and while the region is failed, is charged only by requests that pass the gate and epoch checks, and adds only the pulses for requests that left the FIFO. A request is checked before a pulse of the same cycle is added. A request without a credit, or one that finds the FIFO full, is dropped, counted in ``DROP_CREDIT`` and logged as ``ERR_NO_CREDIT``.
+     - ``credit_overrun_active`` (planned), ``credit_overrun_quiesce`` (planned), ``credit_overrun_reenable`` (planned), ``unit:cha_ingress_tb``, ``unit:cha_regs_tb``; assertions ``a_count_conserved``, ``a_count_load``, ``a_count_failed``, ``a_push_with_credit``, ``a_count_covers_region``, ``a_handoff_room``

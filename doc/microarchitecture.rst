@@ -32,7 +32,7 @@ Units
      - Job
    * - Ingress
      - ``cha_ingress``
-     - Port registers, region credit FIFOs and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses and data
+     - Port registers, region credit FIFOs, credit counts and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses and data
    * - Tracker
      - ``cha_tracker``
      - 64 entries (the last ``NUM_VICTIMS`` are victim trackers), the same-line CAM, per-line wait lists, lookup scheduling, per-entry state and action schedulers, walk transactions
@@ -66,10 +66,10 @@ The request pipeline
      - Work
    * - 0
      - port
-     - the request is taken into the port register (host handshake) or the region FIFO
+     - the host request is taken into the port register, or the region request passes the gate, epoch and credit checks and enters the region FIFO
    * - 1
      - ingress
-     - gate, epoch, instance, window and opcode checks, round-robin among the five sources
+     - instance, window and opcode checks, round-robin among the five sources
    * - 2
      - tracker
      - ``ing_trk_req_c2`` is allocated an entry and compared with every valid entry's line
@@ -235,12 +235,39 @@ Region control
 
 ``rcm_state`` gives each region's state. The ingress accepts region input only in
 ``REGION_ACTIVE`` and ``REGION_QUIESCING``, and returns credits only in
-``REGION_ACTIVE``; ``rcm_credit_refill`` pulses when a region is enabled, and the
-ingress then returns the full credit count. ``rcm_failed`` is high while a region
-is failed. A region's outbound queues present nothing while it is isolated or
+``REGION_ACTIVE``. ``rcm_credit_refill`` pulses in the cycle in which a region's new
+epoch first appears, and the ingress then returns the full credit count.
+``rcm_failed`` is high while a region is failed. A region's outbound queues present nothing while it is isolated or
 failed, and are emptied on failure. Idle and busy vectors from the ingress,
 tracker, snoop engine and response unit let the region controller decide when a
 quiescing region may be isolated.
+
+Region credits
+~~~~~~~~~~~~~~
+
+Each region port (``cha_ingress_region_port``) keeps three counters of up to
+``REGION_CREDITS``: the credits the region holds, the enable's pulses still owed,
+and the pulses owed for requests that left the FIFO. A credit pulse goes out
+while the region is active and either owed counter is above zero, and the
+enable's pulses go first. Only a pulse for a request that left the FIFO adds to
+the held count. Leaving the active state clears both owed counters.
+
+The held count is loaded with ``REGION_CREDITS`` by ``rcm_credit_refill`` and
+forced to zero while ``rcm_state`` is ``REGION_FAILED``. Both act on the value a
+request is checked against in the same cycle, ahead of the register, so an
+arrival in the first cycle of a new epoch sees the full count and an arrival in
+the expiry cycle meets a zero count behind a closed gate. A request that passes
+the gate and epoch checks is pushed only if that value is above zero and the
+FIFO has room, and it lowers the count at the end of the cycle. Otherwise it
+raises ``ing_reg_credit_drop`` and a record on the region's request lane. The
+value also drives ``CREDIT_COUNT``.
+
+The held count, the FIFO's entries and the owed returns add up to at most
+``REGION_CREDITS`` at all times, because each moves one credit from one to the
+next and the enable loads the count only when the FIFO is empty (an isolated
+region's FIFO has drained, and a failed region's FIFO is flushed). A request
+that finds the count above zero therefore finds room, and the room check never
+decides alone. The ingress checker asserts the sum (``a_count_conserved``).
 
 Quiesce and the walk
 ~~~~~~~~~~~~~~~~~~~~
@@ -257,8 +284,10 @@ won so far is in the filter RAM or the victim buffer before the walk reads its
 first set. A victim entry is recalled by its victim tracker, and a filter entry
 is found by the pass. Only the requests that the region sends after the join
 with the credits it still holds can make it an owner again. The ingress returns
-no credit while the region is quiescing and its FIFO is empty at the join, so
-there are at most ``REGION_CREDITS`` such requests per quiesce.
+no credit while the region is quiescing and takes a request only against the
+region's credit count, which cannot rise until the next enable. There are
+therefore at most ``REGION_CREDITS`` such requests per quiesce, also from a
+region that sends requests without credits.
 
 Each of these read-owns is handed to the walk at its decision. The walk queues
 the line and its region in the hand-off FIFO (``HANDOFF_DEPTH`` entries, which is
@@ -304,9 +333,8 @@ The following cases were checked against this rule.
    * - A second region quiesces while the first has hand-offs queued
      - Both regions share the FIFO. Neither can hold more than ``REGION_CREDITS`` entries, so the FIFO never refuses a hand-off.
 
-A region that sends more requests than it holds credits could in principle
-exceed the FIFO bound, because the ingress takes a request whenever its FIFO has
-room. The walk's checker asserts that no hand-off ever meets a full FIFO.
+The walk's checker asserts that no hand-off ever meets a full FIFO
+(``a_handoff_room``).
 
 The drain budget
 ~~~~~~~~~~~~~~~~
