@@ -840,8 +840,7 @@ event. A request that arrives in cycle ``t`` is checked against the count as it
 stands in cycle ``t``, before the changes of that cycle are applied. A credit
 pulse sent in cycle ``t`` therefore does not pay for a request that arrives in
 cycle ``t``, so with the count at zero that request is dropped and the count is 1
-from cycle ``t + 1``. A request that arrives in the first cycle of a new epoch is
-checked against the full count.
+from cycle ``t + 1``.
 
 The home's count is never below the count of a region that follows the rules,
 so such a region never has a request dropped for want of a credit. It is above
