@@ -7,6 +7,7 @@ module cha_ingress_tb;
   localparam int unsigned MAX_CYCLES = 200000;
   localparam int unsigned FAIL_REGION = NUM_REGIONS - 1;
   localparam int unsigned FAIL_QUEUED = (REGION_CREDITS > 4) ? 3 : REGION_CREDITS - 1;
+  localparam int unsigned OTHER_REGION = (NUM_REGIONS > 2) ? 2 : 0;
 
   // Clock and reset
   logic clk;
@@ -899,6 +900,20 @@ module cha_ingress_tb;
     end
   endtask
 
+  // Spend every credit behind a stalled tracker, including the one returned by stage c2
+  task automatic fill_region(int region, int serial, output int sent);
+    sent = 0;
+    do begin
+      while (credits_held[region] > 0) begin
+        bit taken;
+        send_unchecked(region, make_request(region, serial + sent, 1'b1), taken);
+        check(taken, "a request sent with a credit enters the FIFO");
+        sent++;
+      end
+      step(4);
+    end while (credits_held[region] > 0);
+  endtask
+
   task automatic check_credit_drops(int region, int drops_before, int expected, string what);
     check(credit_drops[region] - drops_before == expected, $sformatf(
           "%s: %0d requests of region %0d counted as dropped, expected %0d",
@@ -921,16 +936,10 @@ module cha_ingress_tb;
     restart_region(region);
 
     // Fill the FIFO behind a stalled tracker, then send four more
-    drops_before = credit_drops[region];
-    taken_before = taken_per_port[region];
+    drops_before  = credit_drops[region];
+    taken_before  = taken_per_port[region];
     tracker_stall = 1'b1;
-    sent = 0;
-    while (credits_held[region] > 0) begin
-      bit taken;
-      send_unchecked(region, make_request(region, 500 + sent, 1'b1), taken);
-      check(taken, "a request sent with a credit enters the FIFO");
-      sent++;
-    end
+    fill_region(region, 500, sent);
     check(sent == REGION_CREDITS + 1, $sformatf(
           "%0d requests fill stage c2 and the FIFO, expected %0d", sent, REGION_CREDITS + 1));
     check(ing_reg_credit_count[region] == '0, "no credit counted with the FIFO full");
@@ -974,13 +983,13 @@ module cha_ingress_tb;
     int region;
     int drops_before;
     int guard;
+    int sent;
     bit taken;
-    region = 2;
+    region = OTHER_REGION;
     $display("ingress: request without a credit in the cycle a credit returns");
     restart_region(region);
     tracker_stall = 1'b1;
-    while (credits_held[region] > 0) send_unchecked(region, make_request(region, 560, 1'b1), taken);
-    step(4);
+    fill_region(region, 560, sent);
     check(credits_held[region] == 0 && ing_reg_credit_count[region] == '0,
           "region and home count no credit");
 
@@ -1015,7 +1024,7 @@ module cha_ingress_tb;
     int sent;
     cha_req_t request;
     bit taken;
-    region = 2;
+    region = OTHER_REGION;
     $display("ingress: a stale request takes no credit");
     restart_region(region);
     count = credits_held[region];
