@@ -176,19 +176,30 @@ module cha_ingress_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       region_fifo_push[region] |-> request_checked && (home_count > 0));
 
+    // Keep the count, push and pulse of the cycle before
+    int   count_past;
+    logic push_past;
+    logic pulse_past;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_past <= 0;
+        push_past  <= 1'b0;
+        pulse_past <= 1'b0;
+      end else begin
+        count_past <= home_count;
+        push_past  <= region_fifo_push[region];
+        pulse_past <= region_credit_o[region];
+      end
+    end
+
     a_count_rises_on_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) (home_count > $past(
-        home_count
-    )) && (rcm_ing_epoch_i[region] == epoch_q) |-> $past(
-        region_credit_o[region]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (home_count > count_past) && (rcm_ing_epoch_i[region] == epoch_q) |-> pulse_past);
 
     a_count_falls_on_push :
-    assert property (@(posedge clk) disable iff (!rst_n) (home_count < $past(
-        home_count
-    )) && (rcm_ing_state_i[region] != REGION_FAILED) |-> $past(
-        region_fifo_push[region]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (home_count < count_past) && (rcm_ing_state_i[region] != REGION_FAILED) |-> push_past);
 
     a_credit_drop :
     assert property (@(posedge clk) disable iff (!rst_n)

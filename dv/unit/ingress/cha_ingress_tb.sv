@@ -341,7 +341,7 @@ module cha_ingress_tb;
   endfunction
 
   // Update the count from the events of this cycle, the arrival checked first
-  function automatic void update_home_count(int region);
+  task automatic update_home_count(int region);
     int count;
     bit taken;
     bit returned;
@@ -362,10 +362,10 @@ module cha_ingress_tb;
     end
     home_count[region]  = count - int'(taken) + int'(returned);
     count_epoch[region] = rcm_epoch[region];
-  endfunction
+  endtask
 
   // A credit record names the region, and the address and ID of the dropped request
-  function automatic void check_credit_record(int lane);
+  task automatic check_credit_record(int lane);
     int region;
     cha_req_t dropped;
     region = lane - ING_LANE_REQ;
@@ -383,7 +383,7 @@ module cha_ingress_tb;
           dropped.addr,
           dropped.txn_id
           ));
-  endfunction
+  endtask
 
   // Region request sent with or without a credit, expected as the port checks decide
   // Returns 1 if the request is expected to enter the FIFO.
