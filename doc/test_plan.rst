@@ -71,7 +71,11 @@ Use cases
      - listed
    * -
      - ``drain_loaded``
-     - The drain above while the three other regions run the mixed workload below. The drain must stay within 6,000 cycles and each other region must keep at least 60% of its unloaded throughput, in the same run.
+     - The drain above while the three other regions run the mixed workload below. In the same run the drain must stay within 6,000 cycles, W must be busy in at least 95% of the drain's cycles and each other region must keep at least 60% of its unloaded throughput. The drain is also reported against its W bandwidth bound.
+     - listed
+   * -
+     - ``drain_loaded_w_busy``
+     - The same workload and run, judged on W occupancy (at least 95%) and kept throughput (at least 60%) only. The drain time is reported against the 6,000-cycle target and against the W bandwidth bound.
      - listed
    * -
      - ``drain_loaded_clean``
@@ -152,8 +156,15 @@ fixed before the test was first run with it.
 
 The unloaded figure comes from the same workload with no quiesce, over 6,000
 cycles after 500 cycles of warm-up. The loaded figure is counted from the
-quiesce write to the quiesce-done status bit. The test fails if the drain takes
-more than 6,000 cycles or if any region's ratio is below 0.60.
+quiesce write to the quiesce-done status bit. W occupancy is the number of
+cycles in which a W beat is accepted (WVALID and WREADY) divided by the drain's
+cycles. ``drain_loaded`` fails if the drain takes more than 6,000 cycles, if W
+is busy in fewer than 95% of the drain's cycles or if any region's ratio is
+below 0.60. The interface specification shows that at this workload the
+6,000-cycle figure cannot be met together with 60% kept, so
+``drain_loaded_w_busy`` runs the same workload and checks only the W occupancy
+and the ratios, and reports the drain against the target and the W bound. Both
+tests check memory against the shadow before they judge the targets.
 
 ``drain_loaded_stress`` runs the same sequence with a write-heavy stress
 workload instead: each other region alternates a read-own of a line it holds

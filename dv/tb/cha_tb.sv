@@ -701,6 +701,7 @@ module cha_tb;
       "drain_loaded": test_drain_loaded(0);
       "drain_loaded_stress": test_drain_loaded(1);
       "drain_loaded_clean": test_drain_loaded(0, 0);
+      "drain_loaded_w_busy": test_drain_loaded(0, 1, 1);
       "quiesce_read_own_behind_walk": test_quiesce_read_own_behind_walk();
       "region_failure": test_region_failure();
       "quiesce_reenable": test_quiesce_reenable();

@@ -273,15 +273,19 @@
   // Drain region 0 while the other regions run the test plan's workload. Throughput of the
   // other regions is measured with the same workload unloaded and during the drain. The
   // stress workload alternates read-own and writeback, and its drain is reported against the
-  // memory write bandwidth bound rather than the drain target.
-  task automatic test_drain_loaded(bit stress, bit dirty = 1);
+  // memory write bandwidth bound rather than the drain target. With w_busy_gate set, a dirty
+  // drain is judged on W occupancy and kept throughput, and its time is only reported.
+  task automatic test_drain_loaded(bit stress, bit dirty = 1, bit w_busy_gate = 0);
     localparam int unsigned LINES = 2048;
     localparam int unsigned WORK_LINES = 128;
     localparam int unsigned UNLOADED_CYCLES = 6000;
     localparam longint unsigned DRAIN_TARGET = 6000;
     localparam real TARGET = 0.60;
+    localparam real W_BUSY_TARGET = 0.95;
     line_list_t work[NUM_REGIONS];
     longint unsigned done_before[NUM_REGIONS];
+    longint unsigned done_after[NUM_REGIONS];
+    string missed[$];
     real unloaded[NUM_REGIONS];
     real loaded[NUM_REGIONS];
     real ratio;
@@ -336,6 +340,7 @@
       waited++;
     end
     drain_cycles = cycle - started;
+    for (int r = 1; r < NUM_REGIONS; r++) done_after[r] = region[r].completed;
     if (irq !== 1'b1) fail("region 0 not isolated during the loaded drain");
     w_loaded = real'(axi_w_beats - w_before) / real'(drain_cycles);
     note($sformatf("during the drain: %0d W beats and %0d AW, %0.3f W beats a cycle",
@@ -353,12 +358,23 @@
               $sformatf("reported against the W bandwidth bound of %0.0f cycles", w_bound));
     end else begin
       measure(dirty ? "drain_2048_lines_loaded" : "drain_2048_clean_lines_loaded",
-              real'(drain_cycles), "cycles", "within 6,000 cycles");
-      if (drain_cycles > DRAIN_TARGET)
-        fail($sformatf("the loaded drain took %0d cycles", drain_cycles));
+              real'(drain_cycles), "cycles",
+              w_busy_gate ? "within 6,000 cycles, reported only" : "within 6,000 cycles");
+      if (drain_cycles > DRAIN_TARGET && !w_busy_gate)
+        missed.push_back($sformatf("the loaded drain took %0d cycles", drain_cycles));
+    end
+
+    // W occupancy: cycles with a W beat accepted over the drain's cycles
+    if (dirty && !stress) begin
+      measure("drain_over_w_bound", real'(drain_cycles) / w_bound, "times the W bound",
+              $sformatf("reported, bound %0.0f cycles", w_bound));
+      measure("w_busy_during_drain", 100.0 * w_loaded, "% of drain cycles", "at least 95%");
+      if (w_loaded < W_BUSY_TARGET)
+        missed.push_back($sformatf("W busy in %0.1f%% of the drain's %0d cycles, below 95%%",
+                                   100.0 * w_loaded, drain_cycles));
     end
     for (int r = 1; r < NUM_REGIONS; r++) begin
-      loaded[r] = 1000.0 * real'(region[r].completed - done_before[r]) / real'(drain_cycles);
+      loaded[r] = 1000.0 * real'(done_after[r] - done_before[r]) / real'(drain_cycles);
       ratio = (unloaded[r] > 0.0) ? loaded[r] / unloaded[r] : 0.0;
       note($sformatf(
            "region %0d: %0.1f requests per 1,000 cycles unloaded, %0.1f during the drain",
@@ -369,10 +385,16 @@
       measure($sformatf("region%0d_throughput_during_drain", r), 100.0 * ratio, "% of unloaded",
               "at least 60%");
       if (ratio < TARGET)
-        fail($sformatf(
-             "region %0d kept %0.1f%% of its throughput during the drain", r, 100.0 * ratio));
+        missed.push_back($sformatf(
+                         "region %0d kept %0.1f%% of its throughput during the drain",
+                         r,
+                         100.0 * ratio
+                         ));
     end
+
+    // Check the data before the verdict on the targets, so a miss still checks memory
     flush_and_compare();
+    foreach (missed[i]) fail(missed[i]);
   endtask
 
   // Wait for the interrupt with only the wanted status bit enabled
