@@ -61,6 +61,10 @@ Use cases
      - ``miss_to_ar``
      - 32 single misses on an idle home, each on AR within 8 cycles of being taken; worst and mean reported.
      - listed
+   * -
+     - ``reads_48_in_flight``
+     - Host read misses and region read-owns of distinct lines against a 600-cycle memory whose AR is always ready. The reads outstanding on AR and R reach ``MEM_READS`` and never exceed it, counted as the ``cg_memory_read`` cover point counts them, and every read matches the shadow memory.
+     - listed
    * - 2. Reconfiguration of one region
      - ``drain``
      - A region owning 2,048 dirty lines, four in every set, is quiesced and isolated within 6,000 cycles, owns no line afterwards, and every line reads back its data.

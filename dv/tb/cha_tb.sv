@@ -682,6 +682,7 @@ module cha_tb;
       "r_busy_mixed": test_r_busy(1);
       "r_busy_full_filter": test_r_busy_full_filter();
       "miss_to_ar": test_miss_to_ar();
+      "reads_48_in_flight": test_reads_48_in_flight();
       "write_partial_order": test_write_partial_order();
       "tracker_reuse": test_tracker_reuse();
       "raw_order": test_raw_order();

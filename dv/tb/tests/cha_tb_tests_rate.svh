@@ -250,3 +250,65 @@
     measure("miss_to_ar_burst_worst", real'(worst), "cycles", "information only");
     flush_and_compare();
   endtask
+
+  // Reads on AR/R against a slow memory: host and region misses to distinct lines keep every
+  // tracker that can read memory waiting on R, so the count must reach MEM_READS and stay there
+  task automatic test_reads_48_in_flight();
+    localparam int unsigned LATENCY = 600;
+    localparam int unsigned HOST_READS = 96;
+    localparam int unsigned REGION_READS = 24;
+    int unsigned host_issued;
+    int unsigned region_issued[NUM_REGIONS];
+    int unsigned full_cycles;
+    longint unsigned started;
+    bit done;
+    start();
+    quiet_knobs();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+    u_memory.read_latency = LATENCY;
+    u_memory.ar_ready_pct = 100;
+    u_memory.max_reads_in_flight = 0;
+
+    note($sformatf("%0d host and %0d region misses a region against a %0d-cycle memory",
+                   HOST_READS, REGION_READS, LATENCY));
+    host_issued = 0;
+    foreach (region_issued[r]) region_issued[r] = 0;
+    full_cycles = 0;
+    started = cycle;
+    done = 0;
+    while (!done && error_count == 0) begin
+      // Keep every source presenting misses
+      if (host_issued < HOST_READS && host.req_q.size() < 4) begin
+        host_do(host_issued % 2 ? OP_READ_UNIQUE : OP_READ_SHARED, fresh_line());
+        host_issued++;
+      end
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        if (region_issued[r] < REGION_READS && region[r].req_q.size() < 2) begin
+          region_do(r, OP_READ_OWN, fresh_line());
+          region_issued[r]++;
+        end
+      end
+      tick();
+
+      // Reads outstanding on AR/R, counted as the cover point counts them
+      if (u_memory.reads_in_flight == MEM_READS) full_cycles++;
+      if (u_memory.max_reads_in_flight > MEM_READS)
+        fail($sformatf("%0d reads in flight on AR/R, more than %0d", u_memory.max_reads_in_flight,
+                       MEM_READS));
+      done = host_issued == HOST_READS && all_idle();
+      foreach (region_issued[r]) done &= region_issued[r] == REGION_READS;
+      if (cycle % 1000 == 0)
+        note($sformatf("%0d reads in flight, most so far %0d", u_memory.reads_in_flight,
+                       u_memory.max_reads_in_flight));
+      if (cycle - started > 40000) fail("hang: the misses did not complete in 40,000 cycles");
+    end
+
+    measure("reads_in_flight_peak", real'(u_memory.max_reads_in_flight), "reads",
+            $sformatf("exactly %0d", MEM_READS));
+    measure("reads_in_flight_full_cycles", real'(full_cycles), "cycles", "reported");
+    if (u_memory.max_reads_in_flight < MEM_READS)
+      fail($sformatf("at most %0d reads in flight, never %0d", u_memory.max_reads_in_flight,
+                     MEM_READS));
+    u_memory.read_latency = 60;
+    flush_and_compare();
+  endtask
