@@ -242,6 +242,10 @@ Features
      - ``errors``, ``poison_partial_write``
      - RPOISON on two words of a line; write-partial over poisoned snoop data; partial write merged into a poisoned buffered write
      - listed
+   * - Data buffer merge
+     - ``dbuf_same_cycle_merge``
+     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders
+     - listed
    * - Writeback buffer merge
      - ``wb_merge``
      - write-partials with byte enables, a poisoned host writeback, a region writeback of its dirty bytes only and a write-partial over poisoned snoop data meet on one line behind a held AW; fewer AW transfers than writes in at least one group; every word's poison follows the merge rule

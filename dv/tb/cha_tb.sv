@@ -728,6 +728,7 @@ module cha_tb;
       "stale_flood_mixed": test_stale_flood_mixed();
       "fail_read_own_at_port": test_fail_read_own_at_port();
       "dbuf_bank_share": test_dbuf_bank_share();
+      "dbuf_same_cycle_merge": test_dbuf_same_cycle_merge();
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
       "error_answers": test_error_answers();

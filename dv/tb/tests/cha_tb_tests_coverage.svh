@@ -164,3 +164,143 @@
     tick(2000);
     flush_and_compare();
   endtask
+
+  // Region 0 recall data and memory R beats of the same tracker and beat in one cycle
+  bit merge_watch;
+  int unsigned merge_same_cycle_beats;
+
+  always @(posedge clk) begin
+    if (rst_n && merge_watch && region_dat_in_valid[0] && region_dat_in_ready[0] && axi_r_valid
+        && axi_r_ready && region_dat_in[0].trk_id == TXN_ID_W'(axi_r.id)
+        && region_dat_in[0].beat == BEAT_W'(axi_r.last))
+      merge_same_cycle_beats++;
+  end
+
+  // Check what the host got and what memory holds against the region's line
+  task automatic check_merged_line(cha_line_t line, line_data_t want, bit poison_free,
+                                   string what);
+    for (int w = 0; w < LINE_WORDS; w++) begin
+      if (!host.last_grant_poison[line][w] && host.last_grant_data[line][64*w+:64] !== want[64*w+:64])
+        fail($sformatf("%s: host got word %0d %016h, the region's line holds %016h", what, w,
+                       host.last_grant_data[line][64*w+:64], want[64*w+:64]));
+    end
+    if (poison_free && host.last_grant_poison[line] != '0)
+      fail($sformatf("%s: host got poison %b under the region's full line", what,
+                     host.last_grant_poison[line]));
+    wait_memory_quiet(what);
+    if (mem_read_data(line) !== want)
+      fail($sformatf("%s: memory does not hold the region's line", what));
+    if (mem_read_poison(line) != '0)
+      fail($sformatf("%s: memory poison %b, expected none", what, mem_read_poison(line)));
+  endtask
+
+  // A host read of a line region 0 owns dirty recalls it while memory is read in parallel.
+  // Sweeping the recall answer delay against the memory latency lines the recall data up with
+  // the R beat of the same beat in some iterations; memory poison must never show through the
+  // region's full line. Then a region writeback with byte enables races a host read.
+  task automatic test_dbuf_same_cycle_merge();
+    localparam int unsigned DELAY_FIRST = 40;
+    localparam int unsigned DELAY_LAST = 80;
+    localparam int unsigned LATENCIES[3] = '{56, 60, 64};
+    cha_line_t line;
+    line_data_t want;
+    line_poison_t injected;
+    int unsigned hits_before;
+    int unsigned iterations;
+    int unsigned aligned;
+    int unsigned poisoned;
+    int unsigned recalled_first;
+    string what;
+    start();
+    quiet_knobs();
+    enable_region(0);
+    merge_same_cycle_beats = 0;
+    merge_watch = 1;
+    iterations = 0;
+    aligned = 0;
+    poisoned = 0;
+
+    foreach (LATENCIES[l]) begin
+      u_memory.read_latency = LATENCIES[l];
+      note($sformatf("memory latency %0d, recall answer delay %0d to %0d", LATENCIES[l],
+                     DELAY_FIRST, DELAY_LAST));
+      for (int delay = DELAY_FIRST; delay <= DELAY_LAST && error_count == 0; delay++) begin
+        line = fresh_line();
+        region[0].delay_min[KIND_SNOOP] = 0;
+        region[0].delay_max[KIND_SNOOP] = 0;
+        region_do(0, OP_READ_OWN, line);
+        wait_region_state(0, line, OWN_CLEAN);
+        void'(region[0].store(line));
+        want = region[0].get_line(line).data;
+
+        // Poison some words of the parallel memory read in every second iteration
+        injected = '0;
+        if ((delay + l) % 2 == 0) begin
+          injected = line_poison_t'(urange(1, (1 << LINE_WORDS) - 1));
+          u_memory.inject_poison[line] = injected;
+          poisoned++;
+        end
+        region[0].delay_min[KIND_SNOOP] = delay;
+        region[0].delay_max[KIND_SNOOP] = delay;
+        hits_before = merge_same_cycle_beats;
+        host_do(delay % 2 ? OP_READ_SHARED : OP_READ_UNIQUE, line);
+        wait_host_state(line, delay % 2 ? HOST_S : HOST_E);
+        what = $sformatf("latency %0d delay %0d line 0x%0h", LATENCIES[l], delay, line);
+        if (merge_same_cycle_beats != hits_before) begin
+          aligned++;
+          note($sformatf("%s: %0d beats met memory's in one cycle, RPOISON %b", what,
+                         merge_same_cycle_beats - hits_before, injected));
+        end
+        check_merged_line(line, want, 1, what);
+        iterations++;
+      end
+    end
+    region[0].delay_min[KIND_SNOOP] = 0;
+    region[0].delay_max[KIND_SNOOP] = 0;
+    u_memory.read_latency = 60;
+    merge_watch = 0;
+    measure("same_cycle_iterations", real'(aligned), "iterations",
+            $sformatf("at least 1 of %0d, %0d with RPOISON", iterations, poisoned));
+    measure("same_cycle_beats", real'(merge_same_cycle_beats), "beats", "reported");
+    if (aligned == 0)
+      fail($sformatf("no iteration of %0d brought recall data and R beat in one cycle",
+                     iterations));
+
+    // Writeback with byte enables racing a host read, both orders
+    note("region 0 writes back its dirty bytes while the host reads the line, offsets -6 to 6");
+    region[0].partial_wb_pct = 100;
+    recalled_first = 0;
+    for (int offset = -6; offset <= 6 && error_count == 0; offset++) begin
+      line = fresh_line();
+      region_do(0, OP_READ_OWN, line);
+      wait_region_state(0, line, OWN_CLEAN);
+      void'(region[0].store(line));
+      want = region[0].get_line(line).data;
+      if (offset % 2 == 0) u_memory.inject_poison[line] = line_poison_t'(urange(1, 255));
+      @(negedge clk);
+      if (offset < 0) begin
+        host_do(OP_READ_SHARED, line);
+        tick(-offset);
+        region_do(0, OP_WRITEBACK, line);
+      end else begin
+        region_do(0, OP_WRITEBACK, line);
+        tick(offset);
+        host_do(OP_READ_SHARED, line);
+      end
+      wait_idle("the writeback racing a host read");
+      what = $sformatf("writeback offset %0d line 0x%0h", offset, line);
+      if (host.state_of(line) != HOST_S) fail($sformatf("%s: host does not hold the line", what));
+
+      // Injected poison may show only where memory data filled the grant; the reference
+      // model checks that rule beat by beat
+      check_merged_line(line, want, 0, what);
+      u_memory.inject_poison.delete(line);
+      if (region[0].snoops_seen.exists(line)) recalled_first++;
+    end
+    region[0].partial_wb_pct = 50;
+    note($sformatf("the host read came first in %0d of 13 races, the writeback in %0d",
+                   recalled_first, 13 - recalled_first));
+    if (recalled_first == 0 || recalled_first == 13)
+      fail("the writeback races did not take both orders");
+    flush_and_compare();
+  endtask
