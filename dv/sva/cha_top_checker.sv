@@ -260,6 +260,13 @@ module cha_top_checker
   logic [NUM_REGIONS-1:0] dat_stall_q;
   logic signed [7:0] credit_count_q[NUM_REGIONS];
 
+  // Home view of the credits: loaded full when the epoch changes, one down for each request
+  // that enters the FIFO, one up for each pulse after the enable's REGION_CREDITS pulses
+  int unsigned home_credit_q[NUM_REGIONS];
+  int unsigned refill_left_q[NUM_REGIONS];
+  int unsigned home_credit_now[NUM_REGIONS];
+  int unsigned refill_left_now[NUM_REGIONS];
+
   // APB access
   logic apb_access;
   logic apb_read;
@@ -294,8 +301,16 @@ module cha_top_checker
 
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
+      home_credit_now[r] = epoch_change[r] ? REGION_CREDITS : home_credit_q[r];
+      refill_left_now[r] = epoch_change[r] ? REGION_CREDITS : refill_left_q[r];
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
       port_req_accept[r] = region_req_valid_i[r] && !region_idle_q[r]
-                           && region_req_i[r].epoch == region_epoch_o[r];
+                           && region_req_i[r].epoch == region_epoch_o[r]
+                           && home_credit_now[r] != 0;
       port_req[r] = region_req_i[r];
       port_snp_valid[r] = region_snp_valid_o[r];
       port_snp_ready[r] = region_snp_ready_i[r];
@@ -345,7 +360,11 @@ module cha_top_checker
       snp_stall_q <= '0;
       rsp_stall_q <= '0;
       dat_stall_q <= '0;
-      for (int r = 0; r < NUM_REGIONS; r++) credit_count_q[r] <= '0;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        credit_count_q[r] <= '0;
+        home_credit_q[r]  <= 0;
+        refill_left_q[r]  <= 0;
+      end
     end else begin
       for (int r = 0; r < NUM_REGIONS; r++) begin
         epoch_q[r] <= region_epoch_o[r];
@@ -374,6 +393,9 @@ module cha_top_checker
         if (epoch_change[r]) credit_count_q[r] <= '0;
         else
           credit_count_q[r] <= credit_count_q[r] + 8'(region_credit_o[r]) - 8'(port_req_accept[r]);
+        home_credit_q[r] <= home_credit_now[r] - int'(port_req_accept[r])
+                            + int'(region_credit_o[r] && refill_left_now[r] == 0);
+        refill_left_q[r] <= refill_left_now[r] - int'(region_credit_o[r] && refill_left_now[r] != 0);
       end
     end
   end
@@ -1151,6 +1173,11 @@ module cha_top_checker
       a_credit_limit :
       assert property (@(posedge clk) disable iff (!rst_n) credit_count_q[r] <= 8'(REGION_CREDITS))
       else $error("region %0d holds %0d credits", r, $sampled(credit_count_q[r]));
+
+      // The home never counts more credits than its FIFO holds
+      a_home_credit_limit :
+      assert property (@(posedge clk) disable iff (!rst_n) home_credit_q[r] <= REGION_CREDITS)
+      else $error("region %0d: the home counts %0d credits", r, $sampled(home_credit_q[r]));
 
       a_env_credit :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -64,6 +64,54 @@ module cha_tb_monitor
 
   initial trace = $test$plusargs("trace");
 
+  // Credits the home counts for each region: loaded full in the cycle the epoch changes, one
+  // down for each request taken into the FIFO, and one up for each pulse after the enable's
+  // REGION_CREDITS pulses. Kept with nonblocking updates so both sampling blocks below see
+  // the value before this edge.
+  int unsigned home_credit_q[NUM_REGIONS];
+  int unsigned refill_left_q[NUM_REGIONS];
+  logic [EPOCH_W-1:0] credit_epoch_q[NUM_REGIONS];
+
+  function automatic int unsigned home_credits(int unsigned r);
+    return (region_epoch[r] != credit_epoch_q[r]) ? REGION_CREDITS : home_credit_q[r];
+  endfunction
+
+  // A region request that passes the isolation gate and the epoch check
+  function automatic bit region_req_checked(int unsigned r);
+    return region_req_valid[r] && region_active[r] && region_req[r].epoch == region_epoch[r];
+  endfunction
+
+  // ... and also finds a credit, so it enters the FIFO; an arrival is checked before a pulse
+  // of the same cycle is counted
+  function automatic bit region_req_taken(int unsigned r);
+    return region_req_checked(r) && home_credits(r) != 0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        home_credit_q[r]  <= 0;
+        refill_left_q[r]  <= 0;
+        credit_epoch_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        int unsigned count;
+        int unsigned refill;
+        count  = home_credits(r);
+        refill = (region_epoch[r] != credit_epoch_q[r]) ? REGION_CREDITS : refill_left_q[r];
+        if (region_req_taken(r)) count--;
+        if (region_credit[r]) begin
+          if (refill != 0) refill--;
+          else count++;
+        end
+        home_credit_q[r]  <= count;
+        refill_left_q[r]  <= refill;
+        credit_epoch_q[r] <= region_epoch[r];
+      end
+    end
+  end
+
   initial begin
     since_reset = 0;
     opened = 0;
@@ -136,6 +184,12 @@ module cha_tb_monitor
         if (region_req_valid[r] && !(region_active[r] && region_req[r].epoch == region_epoch[r]))
           ref_model.on_region_drop(r, !region_active[r], 1, region_req[r].addr,
                                    region_req[r].txn_id);
+        if (region_req_checked(r) && !region_req_taken(r)) begin
+          if (trace)
+            note($sformatf("r%0d req txn %0d dropped: no credit", r, region_req[r].txn_id));
+          ref_model.on_credit_drop(r, region_req[r]);
+          region[r].credit_dropped(region_req[r].txn_id);
+        end
       end
 
       // Requests last
@@ -148,9 +202,8 @@ module cha_tb_monitor
           host_accept_cycle[line_of(host_req.addr)] = cycle;
       end
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        // Only requests the home keeps count: current epoch, region active
-        if (region_req_valid[r] && region_active[r] && region_req[r].epoch == region_epoch[r])
-          ref_model.on_request(r, region_req[r]);
+        // Only requests the home keeps count: region active, current epoch, a credit
+        if (region_req_taken(r)) ref_model.on_request(r, region_req[r]);
         if (region_credit[r]) credit_pulses++;
       end
       if (axi_r_valid && axi_r_ready) begin
@@ -545,9 +598,7 @@ module cha_tb_monitor
 
       // Requests taken
       if (host_req_valid && host_req_ready) request_taken(HOST_PORT, host_req);
-      for (int r = 0; r < NUM_REGIONS; r++)
-      if (region_req_valid[r] && region_active[r] && region_req[r].epoch == region_epoch[r])
-        request_taken(r, region_req[r]);
+      for (int r = 0; r < NUM_REGIONS; r++) if (region_req_taken(r)) request_taken(r, region_req[r]);
     end
   end
 

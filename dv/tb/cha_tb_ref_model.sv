@@ -113,6 +113,7 @@ class cha_tb_ref_model;
   writer_t expected_writer[cha_line_t];
   longint unsigned drop_stale[NUM_REGIONS];
   longint unsigned drop_isolated[NUM_REGIONS];
+  longint unsigned drop_credit[NUM_REGIONS];
   longint unsigned drop_unexpected;
 
   // Statistics
@@ -154,6 +155,7 @@ class cha_tb_ref_model;
       hung[r] = 0;
       drop_stale[r] = 0;
       drop_isolated[r] = 0;
+      drop_credit[r] = 0;
     end
     drop_unexpected = 0;
     error_events.delete();
@@ -223,6 +225,12 @@ class cha_tb_ref_model;
     if (isolated) drop_isolated[region]++;
     else drop_stale[region]++;
     log_event(isolated ? ERR_ISOLATED : ERR_STALE_EPOCH, region, is_request ? addr : '0, id);
+  endfunction
+
+  // A region request that passed the gate and the epoch check but found no credit
+  function void on_credit_drop(int unsigned region, cha_req_t req);
+    drop_credit[region]++;
+    log_event(ERR_CODE_NO_CREDIT, region, req.addr, req.txn_id);
   endfunction
 
   // An R beat with an error: the record names the requester whose tracker number is the RID,

@@ -129,11 +129,12 @@ module cha_tb_region
       end else if (region[REGION].forced_q.size() != 0) begin
         req_valid_o <= 1'b1;
         req_o <= region[REGION].forced_q.pop_front();
-      end else if (region[REGION].req_q.size() != 0 && region[REGION].credits != 0 &&
-                   !region[REGION].vanish) begin
+      end else if (region[REGION].req_q.size() != 0 && (region[REGION].credits != 0 ||
+                   region[REGION].credit_fault != 0) && !region[REGION].vanish) begin
         req_next = region[REGION].req_q.pop_front();
         req_next.epoch = epoch_i;
-        region[REGION].credits--;
+        if (region[REGION].credits != 0) region[REGION].credits--;
+        else region[REGION].credit_fault--;
         if (region[REGION].failed) region[REGION].complete(req_next.txn_id);
         req_valid_o <= 1'b1;
         req_o <= req_next;

@@ -42,6 +42,8 @@ class cha_tb_region_agent;
   line_mask_t wp_mask;
   bit hang;
   bit vanish;
+  // Requests it may send without holding a credit, which the home then drops
+  int unsigned credit_fault;
 
   // Set while the region is failed: what it still sends is dropped by the home, so its
   // requests end as soon as they leave
@@ -74,6 +76,7 @@ class cha_tb_region_agent;
   longint unsigned issued;
   longint unsigned completed;
   longint unsigned error_answers;
+  longint unsigned credit_drops;
 
   // Lines held per filter set, for the monitor's capacity check. A line whose writeback
   // is in flight is not counted, because the home untracks it at the writeback's decision.
@@ -108,6 +111,7 @@ class cha_tb_region_agent;
     dat_q.delete();
     outstanding = 0;
     credits = 0;
+    credit_fault = 0;
     snoops_seen.delete();
     last_snoop_trk.delete();
   endfunction
@@ -266,6 +270,23 @@ class cha_tb_region_agent;
     free_ids.push_back(id);
     outstanding--;
     completed++;
+  endfunction
+
+  // The home dropped a request for want of a credit, so nothing will answer it
+  function void credit_dropped(int unsigned id);
+    line_t entry;
+    if (!txns[id].valid) return;
+    if (!txns[id].raw) begin
+      entry = get_line(txns[id].line);
+      if (entry.pending > 0) entry.pending--;
+      if (txns[id].opcode == OP_WRITEBACK) entry.wb_pending = 0;
+      if (txns[id].opcode == OP_EVICT) entry.state = OWN_CLEAN;
+      put_line(txns[id].line, entry);
+    end
+    txns[id].valid = 0;
+    free_ids.push_back(id);
+    outstanding--;
+    credit_drops++;
   endfunction
 
   function longint unsigned due_of(answer_kind_e kind);
