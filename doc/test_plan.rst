@@ -206,6 +206,10 @@ Features
      - ``quiesce_reenable``, ``case_reenable_credits``
      - all 8 credits in use; credit pulse while a refill runs; epoch values 0 to 3 and back to 1
      - listed
+   * -
+     - ``credit_overrun_active``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``
+     - a region sends four requests beyond its credits while active, while quiescing with the walk running (after spending its eight held credits), and after a re-enable in mid-traffic that follows a quiesce with three credits spent; the host and the other regions run traffic throughout. Each request without a credit is dropped and never answered, and the error log holds exactly one ``ERR_NO_CREDIT`` record for it with the region's port, the request's address and its ``txn_id``. ``DROP_CREDIT`` and ``CREDIT_COUNT`` read back the model's counts at quiet points (8 when idle and active, 0 after the quiescing region spent its credits, 5 while isolated with three spent, 8 again after the re-enable), every other request completes against the reference model, the drain completes and no line stays owned
+     - listed
    * - Ordering on one line
      - ``conflicted_no_lookup``, ``hot_lines``, ``case_two_ports_one_line``
      - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line

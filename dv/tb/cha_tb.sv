@@ -663,6 +663,7 @@ module cha_tb;
   `include "cha_tb_tests_regs.svh"
   `include "cha_tb_tests_errors.svh"
   `include "cha_tb_tests_quiesce.svh"
+  `include "cha_tb_tests_credits.svh"
   `include "cha_tb_tests_failure.svh"
   `include "cha_tb_tests_victims.svh"
   `include "cha_tb_cases.svh"
@@ -717,6 +718,9 @@ module cha_tb;
       "regs_access": test_regs_access();
       "irq_sources": test_irq_sources();
       "quiesce_software": test_quiesce_software();
+      "credit_overrun_active": test_credit_overrun_active();
+      "credit_overrun_quiesce": test_credit_overrun_quiesce();
+      "credit_overrun_reenable": test_credit_overrun_reenable();
       "reset_apb_in_flight": test_reset_apb_in_flight();
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "errlog_records": test_errlog_records();

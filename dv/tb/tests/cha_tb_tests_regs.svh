@@ -27,6 +27,8 @@
   localparam logic [APB_ADDR_W-1:0] RG_CREDITS = 12'h2c;
   localparam logic [APB_ADDR_W-1:0] RG_DROP_STALE = 12'h30;
   localparam logic [APB_ADDR_W-1:0] RG_DROP_ISOLATED = 12'h34;
+  localparam logic [APB_ADDR_W-1:0] RG_DROP_CREDIT = 12'h38;
+  localparam logic [APB_ADDR_W-1:0] RG_CREDIT_COUNT = 12'h3c;
   localparam logic [APB_DATA_W-1:0] CMD_QUIESCE = 32'h1;
   localparam logic [APB_DATA_W-1:0] CMD_ENABLE = 32'h2;
   localparam int unsigned LOG_DEPTH = 16;
