@@ -312,7 +312,7 @@ Features
      - listed
    * -
      - ``regs_access``
-     - reset value of every register; read and write of every writable field under byte strobes; PSLVERR and no change for writes to read-only registers, for every unmapped and misaligned offset, and for ``CMD`` with both bits set; write-only registers read 0; reads have no side effects; ``CMD`` without ``PSTRB[0]`` and commands in the wrong state are ignored
+     - reset value of every register, ``DROP_CREDIT`` and ``CREDIT_COUNT`` included; read and write of every writable field under byte strobes; PSLVERR and no change for writes to read-only registers, for every unmapped and misaligned offset, and for ``CMD`` with both bits set; write-only registers read 0; reads have no side effects; ``CMD`` without ``PSTRB[0]`` and commands in the wrong state are ignored
      - listed
    * -
      - ``irq_sources``

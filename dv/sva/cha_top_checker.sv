@@ -125,6 +125,8 @@ module cha_top_checker
   localparam logic [5:0] RREG_CREDITS = 6'h2c;
   localparam logic [5:0] RREG_DROP_STALE = 6'h30;
   localparam logic [5:0] RREG_DROP_ISOLATED = 6'h34;
+  localparam logic [5:0] RREG_DROP_CREDIT = 6'h38;
+  localparam logic [5:0] RREG_CREDIT_COUNT = 6'h3c;
   localparam int unsigned NUM_WIN_REGS = 9;
 
   // Register decode
@@ -156,12 +158,13 @@ module cha_top_checker
       endcase
     end else begin
       block = (int'(word) - int'(REG_REGION_BASE)) / REGION_STRIDE;
-      if (block < NUM_REGIONS && word[5:0] <= RREG_DROP_ISOLATED) begin
+      if (block < NUM_REGIONS && word[5:0] <= RREG_CREDIT_COUNT) begin
         decode.mapped = 1'b1;
         decode.in_region = 1'b1;
         decode.region = REGION_W'(block);
         decode.read_only = word[5:0] == RREG_STATE || word[5:0] == RREG_CREDITS
-                           || word[5:0] == RREG_DROP_STALE || word[5:0] == RREG_DROP_ISOLATED;
+                           || word[5:0] == RREG_DROP_STALE || word[5:0] == RREG_DROP_ISOLATED
+                           || word[5:0] == RREG_DROP_CREDIT || word[5:0] == RREG_CREDIT_COUNT;
       end
     end
     return decode;

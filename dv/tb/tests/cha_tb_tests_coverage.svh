@@ -61,17 +61,20 @@
       fail($sformatf("axi_r_ready_o low for %0d consecutive cycles", r_ready_low_worst));
   endtask
 
-  // Register decode: offsets that no register uses in the region blocks
+  // Register decode: the last offsets of every region block hold the credit registers, which
+  // read without an error and refuse writes
   task automatic test_register_decode();
-    localparam logic [APB_ADDR_W-1:0] REGION_FREE_OFFSETS[2] = '{12'h038, 12'h03c};
+    localparam logic [APB_ADDR_W-1:0] REGION_LAST_OFFSETS[2] = '{12'h038, 12'h03c};
     logic [APB_DATA_W-1:0] value;
     start();
 
-    note("free offsets in every region block");
+    note("last offsets in every region block");
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      foreach (REGION_FREE_OFFSETS[i]) begin
-        u_apb.read(u_apb.region_reg(r, REGION_FREE_OFFSETS[i]), value, 1);
-        u_apb.write(u_apb.region_reg(r, REGION_FREE_OFFSETS[i]), '1, 1);
+      foreach (REGION_LAST_OFFSETS[i]) begin
+        u_apb.read(u_apb.region_reg(r, REGION_LAST_OFFSETS[i]), value, 0);
+        u_apb.write(u_apb.region_reg(r, REGION_LAST_OFFSETS[i]), '1, 1);
+        u_apb.read_expect(u_apb.region_reg(r, REGION_LAST_OFFSETS[i]), '1, '0,
+                          "credit register after a refused write");
       end
     end
 

@@ -115,6 +115,10 @@
                      1, 0});
       regs.push_back('{$sformatf("r%0d.DROP_ISOLATED", r), region_addr(r, RG_DROP_ISOLATED),
                      32'h0, '0, 1, 0});
+      regs.push_back('{$sformatf("r%0d.DROP_CREDIT", r), region_addr(r, RG_DROP_CREDIT), 32'h0,
+                     '0, 1, 0});
+      regs.push_back('{$sformatf("r%0d.CREDIT_COUNT", r), region_addr(r, RG_CREDIT_COUNT), 32'h0,
+                     '0, 1, 0});
     end
   endfunction
 
