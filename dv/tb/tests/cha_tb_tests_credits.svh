@@ -161,7 +161,7 @@
   // Overrun after a re-enable in mid-traffic: the count is loaded full at the enable,
   // whatever the region left unspent when it was isolated
   task automatic test_credit_overrun_reenable();
-    localparam int unsigned SPENT = 3;
+    localparam int unsigned SPENT = (REGION_CREDITS > 3) ? 3 : 1;
     int unsigned first_event;
     bit seen;
     start();
