@@ -88,6 +88,8 @@ module cha_tb_memory
   longint unsigned writes_done;
   int unsigned reads_in_flight;
   int unsigned max_reads_in_flight;
+  // AR handshakes that left MEM_READS reads in flight, counted as the cover point samples them
+  int unsigned ar_at_mem_reads;
 
   int unsigned ar_low_run;
   int unsigned aw_low_run;
@@ -295,6 +297,7 @@ module cha_tb_memory
         reads_accepted++;
         reads_in_flight++;
         if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+        if (reads_in_flight == MEM_READS) ar_at_mem_reads++;
         if (mem_reads.exists(read.line)) mem_reads[read.line]++;
         else mem_reads[read.line] = 1;
       end

@@ -268,6 +268,7 @@
     u_memory.read_latency = LATENCY;
     u_memory.ar_ready_pct = 100;
     u_memory.max_reads_in_flight = 0;
+    u_memory.ar_at_mem_reads = 0;
 
     note($sformatf("%0d host and %0d region misses a region against a %0d-cycle memory",
                    HOST_READS, REGION_READS, LATENCY));
@@ -303,12 +304,16 @@
       if (cycle - started > 40000) fail("hang: the misses did not complete in 40,000 cycles");
     end
 
+    u_memory.read_latency = 60;
+    flush_and_compare();
     measure("reads_in_flight_peak", real'(u_memory.max_reads_in_flight), "reads",
             $sformatf("exactly %0d", MEM_READS));
     measure("reads_in_flight_full_cycles", real'(full_cycles), "cycles", "reported");
+    measure("ar_with_mem_reads_in_flight", real'(u_memory.ar_at_mem_reads), "AR handshakes",
+            "at least 1, the cg_memory_read bin of MEM_READS");
     if (u_memory.max_reads_in_flight < MEM_READS)
       fail($sformatf("at most %0d reads in flight, never %0d", u_memory.max_reads_in_flight,
                      MEM_READS));
-    u_memory.read_latency = 60;
-    flush_and_compare();
+    if (u_memory.ar_at_mem_reads == 0)
+      fail($sformatf("no AR handshake left exactly %0d reads in flight", MEM_READS));
   endtask
