@@ -398,7 +398,8 @@ module cha_top_checker
           credit_count_q[r] <= credit_count_q[r] + 8'(region_credit_o[r]) - 8'(port_req_accept[r]);
         home_credit_q[r] <= home_credit_now[r] - int'(port_req_accept[r])
                             + int'(region_credit_o[r] && refill_left_now[r] == 0);
-        refill_left_q[r] <= refill_left_now[r] - int'(region_credit_o[r] && refill_left_now[r] != 0);
+        refill_left_q[r] <= refill_left_now[r]
+                            - int'(region_credit_o[r] && refill_left_now[r] != 0);
       end
     end
   end

@@ -598,7 +598,8 @@ module cha_tb_monitor
 
       // Requests taken
       if (host_req_valid && host_req_ready) request_taken(HOST_PORT, host_req);
-      for (int r = 0; r < NUM_REGIONS; r++) if (region_req_taken(r)) request_taken(r, region_req[r]);
+      for (int r = 0; r < NUM_REGIONS; r++)
+      if (region_req_taken(r)) request_taken(r, region_req[r]);
     end
   end
 

@@ -183,7 +183,8 @@
   task automatic check_merged_line(cha_line_t line, line_data_t want, bit poison_free,
                                    string what);
     for (int w = 0; w < LINE_WORDS; w++) begin
-      if (!host.last_grant_poison[line][w] && host.last_grant_data[line][64*w+:64] !== want[64*w+:64])
+      if (!host.last_grant_poison[line][w]
+          && host.last_grant_data[line][64*w+:64] !== want[64*w+:64])
         fail($sformatf("%s: host got word %0d %016h, the region's line holds %016h", what, w,
                        host.last_grant_data[line][64*w+:64], want[64*w+:64]));
     end

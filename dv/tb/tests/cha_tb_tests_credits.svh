@@ -7,7 +7,8 @@
   task automatic credit_traffic(bit on, bit region0);
     if (on && host.pool.size() == 0) begin
       host.pool = make_pool(64, 'h4000, 1024);
-      for (int r = 0; r < NUM_REGIONS; r++) region[r].pool = make_pool(48, 'h8000 + r * 'h1000, 512);
+      for (int r = 0; r < NUM_REGIONS; r++)
+        region[r].pool = make_pool(48, 'h8000 + r * 'h1000, 512);
     end
     host.issue_pct = 40;
     host.random_on = on;
@@ -97,7 +98,8 @@
     noisy_knobs();
     for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
     wait_region_quiet(0, REGION_CREDITS, "after the enable");
-    for (int r = 0; r < NUM_REGIONS; r++) expect_credit_registers(r, REGION_CREDITS, "after the enable");
+    for (int r = 0; r < NUM_REGIONS; r++)
+      expect_credit_registers(r, REGION_CREDITS, "after the enable");
     first_event = ref_model.error_events.size();
 
     note("host and regions 1 to 3 run traffic, region 0 at full rate");
