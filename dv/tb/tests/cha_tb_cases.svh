@@ -99,6 +99,8 @@
       "CREDITS": return 'h12c + 'h40 * region;
       "DROP_STALE": return 'h130 + 'h40 * region;
       "DROP_ISOLATED": return 'h134 + 'h40 * region;
+      "DROP_CREDIT": return 'h138 + 'h40 * region;
+      "CREDIT_COUNT": return 'h13c + 'h40 * region;
       default: return -1;
     endcase
   endfunction
