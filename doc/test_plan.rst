@@ -63,7 +63,7 @@ Use cases
      - listed
    * -
      - ``reads_48_in_flight``
-     - Host read misses and region read-owns of distinct lines against a 600-cycle memory whose AR is always ready. The reads outstanding on AR and R reach ``MEM_READS`` and never exceed it, counted as the ``cg_memory_read`` cover point counts them, and every read matches the shadow memory.
+     - Host read misses and region read-owns of distinct lines against a 600-cycle memory whose AR is always ready. The reads outstanding on AR and R reach ``MEM_READS`` and never exceed it, counted as the ``cg_memory_read`` cover point counts them, and every read matches the shadow memory. It runs at the product size only, because at the formal size ``REQUEST_LIMIT`` (3) is below ``MEM_READS`` (4).
      - listed
    * - 2. Reconfiguration of one region
      - ``drain``
