@@ -61,6 +61,10 @@ Use cases
      - ``miss_to_ar``
      - 32 single misses on an idle home, each on AR within 8 cycles of being taken; worst and mean reported.
      - listed
+   * -
+     - ``reads_48_in_flight``
+     - Host read misses and region read-owns of distinct lines against a 600-cycle memory whose AR is always ready. The reads outstanding on AR and R reach ``MEM_READS`` and never exceed it, counted as the ``cg_memory_read`` cover point counts them, and every read matches the shadow memory. It runs at the product size only, because at the formal size ``REQUEST_LIMIT`` (3) is below ``MEM_READS`` (4).
+     - listed
    * - 2. Reconfiguration of one region
      - ``drain``
      - A region owning 2,048 dirty lines, four in every set, is quiesced and isolated within 6,000 cycles, owns no line afterwards, and every line reads back its data.
@@ -71,7 +75,11 @@ Use cases
      - listed
    * -
      - ``drain_loaded``
-     - The drain above while the three other regions run the mixed workload below. The drain must stay within 6,000 cycles and each other region must keep at least 60% of its unloaded throughput, in the same run.
+     - The drain above while the three other regions run the mixed workload below. In the same run the drain must stay within 6,000 cycles, W must be busy in at least 95% of the drain's cycles and each other region must keep at least 60% of its unloaded throughput. The drain is also reported against its W bandwidth bound.
+     - listed
+   * -
+     - ``drain_loaded_w_busy``
+     - The same workload and run, judged on W occupancy (at least 95%) and kept throughput (at least 60%) only. The drain time is reported against the 6,000-cycle target and against the W bandwidth bound.
      - listed
    * -
      - ``drain_loaded_clean``
@@ -152,8 +160,15 @@ fixed before the test was first run with it.
 
 The unloaded figure comes from the same workload with no quiesce, over 6,000
 cycles after 500 cycles of warm-up. The loaded figure is counted from the
-quiesce write to the quiesce-done status bit. The test fails if the drain takes
-more than 6,000 cycles or if any region's ratio is below 0.60.
+quiesce write to the quiesce-done status bit. W occupancy is the number of
+cycles in which a W beat is accepted (WVALID and WREADY) divided by the drain's
+cycles. ``drain_loaded`` fails if the drain takes more than 6,000 cycles, if W
+is busy in fewer than 95% of the drain's cycles or if any region's ratio is
+below 0.60. The interface specification shows that at this workload the
+6,000-cycle figure cannot be met together with 60% kept, so
+``drain_loaded_w_busy`` runs the same workload and checks only the W occupancy
+and the ratios, and reports the drain against the target and the W bound. Both
+tests check memory against the shadow before they judge the targets.
 
 ``drain_loaded_stress`` runs the same sequence with a write-heavy stress
 workload instead: each other region alternates a read-own of a line it holds
@@ -191,6 +206,10 @@ Features
      - ``quiesce_reenable``, ``case_reenable_credits``
      - all 8 credits in use; credit pulse while a refill runs; epoch values 0 to 3 and back to 1
      - listed
+   * -
+     - ``credit_overrun_active``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``
+     - a region sends four requests beyond its credits while active, while quiescing with the walk running (after spending its eight held credits), and after a re-enable in mid-traffic that follows a quiesce with three credits spent; the host and the other regions run traffic throughout. Each request without a credit is dropped and never answered, and the error log holds exactly one ``ERR_NO_CREDIT`` record for it with the region's port, the request's address and its ``txn_id``. ``DROP_CREDIT`` and ``CREDIT_COUNT`` read back the model's counts at quiet points (8 when idle and active, 0 after the quiescing region spent its credits, 5 while isolated with three spent, 8 again after the re-enable), every other request completes against the reference model, the drain completes and no line stays owned
+     - listed
    * - Ordering on one line
      - ``conflicted_no_lookup``, ``hot_lines``, ``case_two_ports_one_line``
      - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line
@@ -226,6 +245,10 @@ Features
    * - Poison
      - ``errors``, ``poison_partial_write``
      - RPOISON on two words of a line; write-partial over poisoned snoop data; partial write merged into a poisoned buffered write
+     - listed
+   * - Data buffer merge
+     - ``dbuf_same_cycle_merge``
+     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders
      - listed
    * - Writeback buffer merge
      - ``wb_merge``
@@ -289,7 +312,7 @@ Features
      - listed
    * -
      - ``regs_access``
-     - reset value of every register; read and write of every writable field under byte strobes; PSLVERR and no change for writes to read-only registers, for every unmapped and misaligned offset, and for ``CMD`` with both bits set; write-only registers read 0; reads have no side effects; ``CMD`` without ``PSTRB[0]`` and commands in the wrong state are ignored
+     - reset value of every register, ``DROP_CREDIT`` and ``CREDIT_COUNT`` included; read and write of every writable field under byte strobes; PSLVERR and no change for writes to read-only registers, for every unmapped and misaligned offset, and for ``CMD`` with both bits set; write-only registers read 0; reads have no side effects; ``CMD`` without ``PSTRB[0]`` and commands in the wrong state are ignored
      - listed
    * -
      - ``irq_sources``
