@@ -370,6 +370,29 @@ through them by hand. The first row is the case that led to the change.
      - Cover points for the queue non-empty, the queue holding 8 records, and a request end with a victim end while the queue is non-empty. ``victim_fifo_wait`` and ``r_busy_full_filter`` queue victims for entries, but no test yet fills the queue to 8 records.
      - ``victim_fifo_wait``, ``r_busy_full_filter``; cover points of the tracker checker (the 8-record point not reached)
 
+Review of the region credit count
+---------------------------------
+
+Requests that a region sends without a credit are dropped, counted and logged,
+because the regions run customer logic. A reviewer who had not written the
+change read the requirements and the changed parts of the architecture and
+worked cases through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - C3
+     - The home's credit count of a region was undefined across quiesce, re-enable and failure. Counting every credit pulse let the count reach 13 after a re-enable, and charging a request with a stale epoch left the home one credit short, so the region's last request was dropped and the region waited for ever.
+     - serious
+     - The count loads ``REGION_CREDITS`` in the cycle the new epoch appears, is zero at reset and while the region is failed, is charged only by requests that pass the gate and epoch checks, and adds only the pulses for requests that left the FIFO. A request is checked before a pulse of the same cycle is added. A request without a credit, or one that finds the FIFO full, is dropped, counted in ``DROP_CREDIT`` and logged as ``ERR_NO_CREDIT``.
+     - ``credit_overrun_active`` (planned), ``credit_overrun_quiesce`` (planned), ``credit_overrun_reenable`` (planned), ``unit:cha_ingress_tb``, ``unit:cha_regs_tb``; assertions ``a_count_conserved``, ``a_count_load``, ``a_count_failed``, ``a_push_with_credit``, ``a_count_covers_region``, ``a_handoff_room``
+
 
 Review of the data buffer write bandwidth
 -----------------------------------------

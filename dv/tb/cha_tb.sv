@@ -663,6 +663,7 @@ module cha_tb;
   `include "cha_tb_tests_regs.svh"
   `include "cha_tb_tests_errors.svh"
   `include "cha_tb_tests_quiesce.svh"
+  `include "cha_tb_tests_credits.svh"
   `include "cha_tb_tests_failure.svh"
   `include "cha_tb_tests_victims.svh"
   `include "cha_tb_cases.svh"
@@ -682,6 +683,7 @@ module cha_tb;
       "r_busy_mixed": test_r_busy(1);
       "r_busy_full_filter": test_r_busy_full_filter();
       "miss_to_ar": test_miss_to_ar();
+      "reads_48_in_flight": test_reads_48_in_flight();
       "write_partial_order": test_write_partial_order();
       "tracker_reuse": test_tracker_reuse();
       "raw_order": test_raw_order();
@@ -701,6 +703,7 @@ module cha_tb;
       "drain_loaded": test_drain_loaded(0);
       "drain_loaded_stress": test_drain_loaded(1);
       "drain_loaded_clean": test_drain_loaded(0, 0);
+      "drain_loaded_w_busy": test_drain_loaded(0, 1, 1);
       "quiesce_read_own_behind_walk": test_quiesce_read_own_behind_walk();
       "region_failure": test_region_failure();
       "quiesce_reenable": test_quiesce_reenable();
@@ -715,6 +718,9 @@ module cha_tb;
       "regs_access": test_regs_access();
       "irq_sources": test_irq_sources();
       "quiesce_software": test_quiesce_software();
+      "credit_overrun_active": test_credit_overrun_active();
+      "credit_overrun_quiesce": test_credit_overrun_quiesce();
+      "credit_overrun_reenable": test_credit_overrun_reenable();
       "reset_apb_in_flight": test_reset_apb_in_flight();
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "errlog_records": test_errlog_records();
@@ -726,6 +732,7 @@ module cha_tb;
       "stale_flood_mixed": test_stale_flood_mixed();
       "fail_read_own_at_port": test_fail_read_own_at_port();
       "dbuf_bank_share": test_dbuf_bank_share();
+      "dbuf_same_cycle_merge": test_dbuf_same_cycle_merge();
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
       "error_answers": test_error_answers();
