@@ -415,7 +415,7 @@ had not written the plan worked cases through it and found B1 to B3.
      - With two writes a cycle, memory data and recall data for one slot and beat land in the same cycle (recall latency equal to memory latency). The stale memory data can win, and memory poison can mark words that the dirty data replaced.
      - serious
      - In such a cycle memory fills only bytes that neither the slot nor the inbound write holds, and its poison enters only the words it fills. The checker asserts both on that cycle and the resulting valid bytes and poison.
-     - ``dbuf_same_cycle_merge`` (planned), the data buffer checker in every test
+     - ``dbuf_same_cycle_merge`` (the same-cycle case met in 3 iterations, both beats each), the data buffer checker in every test
    * - RC4
      - Keeping W busy does not bring a loaded dirty drain within 6,000 cycles at the fixed workload. 4,096 beats leave 0.317 W beats a cycle for the others, who write 0.418 at 60% kept.
      - serious
@@ -425,7 +425,7 @@ had not written the plan worked cases through it and found B1 to B3.
      - Read contests alternated between the readers. With response lines spaced by one idle cycle the copy for W lost one cycle in seven and read at most 0.857 beats a cycle, no better than the old W figure.
      - serious
      - The copy read wins every contest, so it never waits. A response read waits at most one cycle per line, because the streaming copy holds each bank every second cycle.
-     - the data buffer checker (the copy read never waits), ``drain_loaded`` W figure
+     - the data buffer checker (the copy read never waits), ``drain_loaded_w_busy``
    * - B2
      - The bound stated for the loaded drain counted one inbound beat per W beat, but the running regions send 1.11 (1.13 with the tracker pool), because a write-partial to a line the writer holds dirty brings in recall data and write data. The inbound bound is above the W bound (7,760 against 7,041 cycles with the tracker pool). The deferral argument counted 48 general trackers where the build then had 40.
      - minor
@@ -435,4 +435,4 @@ had not written the plan worked cases through it and found B1 to B3.
      - No test or cover point was planned for the same-cycle write, a write held by a read, or a read contest.
      - minor
      - The directed test is in the test plan, and the checker covers the three cases in each bank.
-     - ``dbuf_same_cycle_merge`` (planned), cover points of the data buffer checker
+     - ``dbuf_same_cycle_merge``, cover points of the data buffer checker (a held write and a contest in bank 1 not reached)

@@ -759,12 +759,12 @@ regions 1, 2 and 3 during the drain.
    * - ``drain_loaded``
      - 1
      - 9,659 (missed), W 93.9%, W bound 7,041
-     - 71.9%, 72.2%, 73.4%
+     - 71.8%, 72.2%, 73.3%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 2
      - 9,511 (missed), W 94.4%, W bound 7,017
-     - 72.5%, 71.5%, 72.4%
+     - 72.4%, 71.4%, 72.4%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 3
