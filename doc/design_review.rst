@@ -435,4 +435,4 @@ had not written the plan worked cases through it and found B1 to B3.
      - No test or cover point was planned for the same-cycle write, a write held by a read, or a read contest.
      - minor
      - The directed test is in the test plan, and the checker covers the three cases in each bank.
-     - ``dbuf_same_cycle_merge``, cover points of the data buffer checker (a held write and a contest in bank 1 not reached)
+     - ``dbuf_same_cycle_merge``, cover points of the data buffer checker (a held write and a contest in bank 1 were not reached by ``mixed_random``, ``mixed_random_stalls``, ``dbuf_bank_share`` or ``dbuf_same_cycle_merge``, and ``make coverage`` has not been run)
