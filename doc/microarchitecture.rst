@@ -744,17 +744,17 @@ regions 1, 2 and 3 during the drain.
    * - ``drain_loaded_clean``
      - 1
      - 5,171
-     - 64.9%, 63.6%, 63.7%
+     - 64.9%, 63.5%, 63.7%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 2
      - 5,174
-     - 64.2%, 65.1%, 63.9%
+     - 64.1%, 64.9%, 63.8%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 3
      - 5,175
-     - 62.8%, 63.4%, 64.3%
+     - 62.8%, 63.3%, 64.1%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 1
@@ -774,15 +774,15 @@ regions 1, 2 and 3 during the drain.
    * - ``drain_loaded_stress``
      - 1
      - 9,497 (bound 7,441)
-     - 75.8%, 75.8%, 75.9%
+     - 75.8%, 75.7%, 75.8%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 2
      - 9,534 (bound 7,509)
-     - 75.4%, 75.3%, 75.3%
+     - 75.4%, 75.2%, 75.2%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 3
      - 9,501 (bound 7,500)
-     - 75.4%, 75.3%, 75.1%
+     - 75.3%, 75.3%, 74.9%
      - 60%, drain reported against its bound
