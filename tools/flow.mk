@@ -6,6 +6,9 @@ SYNTHESIS := gatesyn
 # Simulation: $(1) file list, $(2) seed, $(3) test name, $(4) extra options, $(5) top module
 SIM_RUN = poppy sim -f $(1) --top $(5) --seed $(2) $(4) +test=$(3) +seed=$(2) +case_dir=$(REPO)/dv/tests/cases
 
+# Random two-state start of the design's flops and memories, drawn from $(1)
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module cha_top
+
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_RUN = gatesyn lint --top cha_top --rules chip --no-latches -f $(1)
 
