@@ -8,8 +8,12 @@ NPROC ?= $(shell nproc)
 TEST ?= host_basic
 SEED ?= 1
 SIM_OPTS ?=
+# Start the design's flops and memories from random two-state values, drawn from START_STATE
+START_STATE ?=
 
 include $(REPO)/tools/flow.mk
+
+START_OPTS := $(if $(START_STATE),$(call SIM_RANDOM_START,$(START_STATE)) +start_state=$(START_STATE))
 
 RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
@@ -74,9 +78,11 @@ coverage: filelists
 	@bash $(REPO)/dv/coverage/run.sh $(VL_BINARY) $(COVERAGE_DIR)/data $(COVERAGE_DIR) \
 	  $(REPO)/dv/tests/tests.list
 
+SIM_DIR := $(BUILD)/sim/$(TEST)_$(SEED)$(if $(START_STATE),_start_$(START_STATE))
+
 sim: filelists
-	@mkdir -p $(BUILD)/sim/$(TEST)_$(SEED)
-	cd $(BUILD)/sim/$(TEST)_$(SEED) && $(call SIM_RUN,$(TB_LIST),$(SEED),$(TEST),$(SIM_OPTS),cha_tb)
+	@mkdir -p $(SIM_DIR)
+	cd $(SIM_DIR) && $(call SIM_RUN,$(TB_LIST),$(SEED),$(TEST),$(SIM_OPTS) $(START_OPTS),cha_tb)
 
 # Unit testbench: UNIT names the testbench module, whose file list sits beside it
 unit: filelists

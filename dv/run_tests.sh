@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Run the regression lists: one line a test, "name seed [known-issue|simulator-only]"; unit:NAME
-# runs a unit testbench. A simulator-only test is not run in the Verilator build.
+# Run the regression lists: one line a test, "name seed [mark...]"; unit:NAME runs a unit
+# testbench. Marks: known-issue, simulator-only (not run in the Verilator build) and random-start
+# (the design starts from random two-state values drawn from the seed; simulator only).
 set -u
 lists=("$@")
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -16,28 +17,49 @@ mkdir -p "$results"
 
 # Run one test and record its verdict
 run_one() {
-  local name=$1 seed=$2 known=$3
-  local log=$results/${name#unit:}_${seed}.log
+  local name=$1 seed=$2
+  shift 2
+  local known="" only="" start_state="" mark
+  for mark in "$@"; do
+    case "$mark" in
+      known-issue) known=$mark ;;
+      simulator-only) only="simulator only" ;;
+      random-start) start_state=$seed; only="random start, simulator only" ;;
+      *) only="unknown mark $mark" ;;
+    esac
+  done
+  local id=${name#unit:}_${seed}${start_state:+_random_start}
+  local label="$name seed $seed${start_state:+ from random start $start_state}"
+  local log=$results/$id.log
+  local verdict=$results/$id.verdict
   local target="sim TEST=$name"
   case "$name" in
     unit:*) name=${name#unit:}; target="unit UNIT=$name" ;;
   esac
-  local command=(make -s -C "$repo" $target SEED="$seed" SIM_OPTS="$size_opts")
+
+  # Refuse a mark the script does not know
+  if [[ $only == "unknown mark"* ]]; then
+    echo "FAIL $name $seed" > "$verdict"
+    echo "FAIL  $label: $only in the test list"
+    return
+  fi
+
+  local command=(make -s -C "$repo" $target SEED="$seed" SIM_OPTS="$size_opts" START_STATE="$start_state")
   if [ -n "$sim_binary" ]; then
-    if [ "$known" = simulator-only ]; then
-      echo "SKIP $name $seed $known" > "$results/${name}_${seed}.verdict"
-      echo "SKIP  $name seed $seed (simulator only, see the test list)"
+    if [ -n "$only" ]; then
+      echo "SKIP $name $seed $known" > "$verdict"
+      echo "SKIP  $label ($only, see the test list)"
       return
     fi
     command=("$sim_binary" +test="$name" +seed="$seed" +case_dir="$repo/dv/tests/cases")
   fi
   if timeout 1200 "${command[@]}" > "$log" 2>&1 \
       && grep -q "^TEST $name PASSED" "$log"; then
-    echo "PASS $name $seed $known" > "$results/${name}_${seed}.verdict"
-    echo "PASS  $name seed $seed"
+    echo "PASS $name $seed $known" > "$verdict"
+    echo "PASS  $label"
   else
-    echo "FAIL $name $seed $known" > "$results/${name}_${seed}.verdict"
-    echo "FAIL  $name seed $seed${known:+ ($known)}: see $log"
+    echo "FAIL $name $seed $known" > "$verdict"
+    echo "FAIL  $label${known:+ ($known)}: see $log"
     grep -m 5 -E "FAILED|Error|error" "$log" | sed 's/^/      /'
   fi
 }
@@ -47,7 +69,7 @@ export repo results sim_binary size_opts
 entries=$(cat "${lists[@]}" | grep -vE '^\s*(#|$)')
 total=$(echo "$entries" | grep -c .)
 echo "Running $total tests on $jobs jobs"
-echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${2:-}"'
+echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"'
 
 passed=$(cat "$results"/*.verdict 2>/dev/null | grep -c "^PASS")
 failed=$(cat "$results"/*.verdict 2>/dev/null | grep "^FAIL" | grep -vc " known-issue$")

@@ -16,7 +16,7 @@ if [ ! -x "$binary" ]; then
 fi
 
 # Reuse the data of the last Verilator run of the lists if every test left a file after the build
-entries=$(cat "${lists[@]}" | grep -vE '^\s*(#|$)' | grep -vE '\ssimulator-only\s*$')
+entries=$(cat "${lists[@]}" | grep -vE '^\s*(#|$)' | grep -vE '\s(simulator-only|random-start)(\s|$)')
 stale=0
 while read -r name seed known; do
   file=$data/${name}_${seed}.dat

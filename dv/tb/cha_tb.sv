@@ -16,6 +16,7 @@ module cha_tb;
   localparam real INGRESS_TARGET = 1.0;
   localparam real R_BUSY_TARGET = 0.90;
   localparam int unsigned MISS_TO_AR_TARGET = 8;
+  localparam int unsigned PORT_FOLD_BITS = 2048;
 
   // Clock, reset and strap
   logic clk;
@@ -344,6 +345,45 @@ module cha_tb;
            (|region_credit) || (|region_snp_valid) || (|region_rsp_out_valid) ||
            (|region_dat_out_valid) || axi_ar_valid || axi_aw_valid || axi_w_valid) !== 1'b0)
         fail("a port is open while rst_n is low");
+    end
+  end
+
+  // Random start: report the outputs before the first clock edge and at the end of the first reset
+  function automatic void report_start_state(int unsigned start_state, string when, bit check);
+    logic [PORT_FOLD_BITS-1:0] ports[$];
+    logic [31:0] signature;
+    int unsigned unknown;
+    ports = '{
+        host_req_ready, host_snp_valid, host_snp, host_rsp_in_ready, host_rsp_out_valid,
+        host_rsp_out, host_dat_in_ready, host_dat_out_valid, host_dat_out, region_credit,
+        region_epoch, region_snp_valid, region_snp, region_rsp_in_ready, region_rsp_out_valid,
+        region_rsp_out, region_dat_in_ready, region_dat_out_valid, region_dat_out, axi_ar_valid,
+        axi_ar, axi_r_ready, axi_aw_valid, axi_aw, axi_w_valid, axi_w, axi_b_ready, apb_prdata,
+        apb_pready, apb_pslverr, irq
+    };
+    if ($bits(region_dat_out) > PORT_FOLD_BITS) fail("start state report: PORT_FOLD_BITS too small");
+    signature = '0;
+    unknown = 0;
+    foreach (ports[i]) begin
+      unknown += $countbits(ports[i], 1'bx, 1'bz);
+      for (int word = 0; word < PORT_FOLD_BITS / 32; word++)
+        signature = {signature[30:0], signature[31]} ^ ports[i][word*32+:32];
+    end
+    $display("START state %0d: outputs %s fold to %h, %0d bits unknown", start_state, when,
+             signature, unknown);
+
+    // A two-state design drives no unknown bit, so one shows the random start did not take
+    if (check && unknown != 0) fail($sformatf("random start %0d: %0d output bits unknown %s",
+                                              start_state, unknown, when));
+  endfunction
+
+  initial begin
+    int unsigned start_state;
+    if ($value$plusargs("start_state=%d", start_state)) begin
+      #(CLK_PERIOD_NS / 4.0);
+      report_start_state(start_state, "before the first clock edge", 1);
+      @(posedge rst_n);
+      report_start_state(start_state, "at the end of the first reset", 0);
     end
   end
 
