@@ -162,7 +162,8 @@ gl: synth
 	@mkdir -p $(GL_DIR)/$(GL_TEST)_$(SEED)
 	@{ echo $(REPO)/rtl/pkg/cha_pkg.sv; echo $(BUILD)/syn/cha_top.v; \
 	  for model in $(ASAP7_CELL_MODELS); do echo -v $$model; done; \
-	  echo $(REPO)/dv/gl/fakeregfile_64x64.sv; echo $(REPO)/dv/gl/fakeregfile_128x64.sv; \
+	  echo $(REPO)/dv/gl/cha_gl_regfile.sv; echo $(REPO)/dv/gl/fakeregfile_64x64.sv; \
+	  echo $(REPO)/dv/gl/fakeregfile_128x64.sv; \
 	  sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f; \
 	  echo $(REPO)/dv/sva/cha_top_checker.sv; echo $(REPO)/dv/gl/cha_gl_reset_check.sv; } > $(GL_DIR)/gl.f
 	@echo "gl: $(GL_TEST) seed $(SEED) on the synthesized netlist, log in $(GL_DIR)/$(GL_TEST)_$(SEED)/sim.log"

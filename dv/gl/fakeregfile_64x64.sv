@@ -12,21 +12,18 @@ module fakeregfile_64x64 (
   input  logic [63:0] wmask_in
 );
 
-  localparam int unsigned WORDS = 64;
-
-  logic [63:0] mem_q[WORDS];
-
-  // Write the masked bits
-  always_ff @(posedge wclk) begin
-    if (wen_in) mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-  end
-
-  // Read one cycle after the address; a read of the word being written is undefined
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && (waddr_in == raddr_in)) rdata_out <= 'x;
-      else rdata_out <= mem_q[raddr_in];
-    end
-  end
+  cha_gl_regfile #(
+      .WORDS(64)
+  ) u_regfile (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
