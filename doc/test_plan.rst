@@ -383,9 +383,24 @@ the requester and memory models.
    * - An APB write and a host request in the first cycle after reset; an enable during the filter clear acts at once and its credits follow the clear
      - ``first_cycle_after_reset``
      - listed
-   * - Start from random state in every flop before reset
-     - every test, with the simulator's random initial values
-     - planned
+   * - Reset while a failed region's lines are scrubbed and another region has requests in flight, then both regions enabled again from epoch 0
+     - ``case_reset_during_scrub``
+     - listed
+   * - Start from random state in every flop and memory before reset
+     - every reset test above, and ``host_basic``, ``mixed_random``, ``miss_to_ar``, ``write_partial_order``, ``regs_access``, ``errors``, ``quiesce_reenable``, ``region_failure``, ``victim_back_to_back``, ``case_five_ports_one_line`` and ``dbuf_bank_share``, each marked ``random-start`` in the list
+     - listed
+
+Every other test starts the design from unknown values, which the reset must
+clear. The entries marked ``random-start`` in ``dv/tests/tests.list`` start it
+instead from random two-state values in every flop and memory of ``cha_top``,
+drawn from the entry's seed, and then run as usual. The testbench stays in four
+states. Each such run prints a signature of the design's outputs before the
+first clock edge and at the end of the first reset, and fails if any output bit
+is unknown before the first edge, which shows that the random start did not take
+effect. The list holds every reset test and at least one test of each test file
+this way. Run one entry by hand with ``make sim TEST=name SEED=n START_STATE=n``.
+These entries run in the simulator only, because the Verilator build is compiled
+without random reset values, so they add no coverage data.
 
 Second review cases
 -------------------
