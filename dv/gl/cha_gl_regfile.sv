@@ -1,7 +1,7 @@
 // Register-file macro model
 
 module cha_gl_regfile #(
-    parameter int unsigned WORDS = 64,
+    parameter  int unsigned WORDS  = 64,
     localparam int unsigned ADDR_W = $clog2(WORDS)
 ) (
     input  logic              rclk,
