@@ -354,27 +354,54 @@ module cha_tb;
     logic [31:0] signature;
     int unsigned unknown;
     ports = '{
-        host_req_ready, host_snp_valid, host_snp, host_rsp_in_ready, host_rsp_out_valid,
-        host_rsp_out, host_dat_in_ready, host_dat_out_valid, host_dat_out, region_credit,
-        region_epoch, region_snp_valid, region_snp, region_rsp_in_ready, region_rsp_out_valid,
-        region_rsp_out, region_dat_in_ready, region_dat_out_valid, region_dat_out, axi_ar_valid,
-        axi_ar, axi_r_ready, axi_aw_valid, axi_aw, axi_w_valid, axi_w, axi_b_ready, apb_prdata,
-        apb_pready, apb_pslverr, irq
+        host_req_ready,
+        host_snp_valid,
+        host_snp,
+        host_rsp_in_ready,
+        host_rsp_out_valid,
+        host_rsp_out,
+        host_dat_in_ready,
+        host_dat_out_valid,
+        host_dat_out,
+        region_credit,
+        region_epoch,
+        region_snp_valid,
+        region_snp,
+        region_rsp_in_ready,
+        region_rsp_out_valid,
+        region_rsp_out,
+        region_dat_in_ready,
+        region_dat_out_valid,
+        region_dat_out,
+        axi_ar_valid,
+        axi_ar,
+        axi_r_ready,
+        axi_aw_valid,
+        axi_aw,
+        axi_w_valid,
+        axi_w,
+        axi_b_ready,
+        apb_prdata,
+        apb_pready,
+        apb_pslverr,
+        irq
     };
-    if ($bits(region_dat_out) > PORT_FOLD_BITS) fail("start state report: PORT_FOLD_BITS too small");
+    if ($bits(region_dat_out) > PORT_FOLD_BITS)
+      fail("start state report: PORT_FOLD_BITS too small");
     signature = '0;
-    unknown = 0;
+    unknown   = 0;
     foreach (ports[i]) begin
       unknown += $countbits(ports[i], 1'bx, 1'bz);
-      for (int word = 0; word < PORT_FOLD_BITS / 32; word++)
+      for (int word = 0; word < PORT_FOLD_BITS / 32; word++) begin
         signature = {signature[30:0], signature[31]} ^ ports[i][word*32+:32];
+      end
     end
     $display("START state %0d: outputs %s fold to %h, %0d bits unknown", start_state, when,
              signature, unknown);
 
-    // A two-state design drives no unknown bit, so one shows the random start did not take
-    if (check && unknown != 0) fail($sformatf("random start %0d: %0d output bits unknown %s",
-                                              start_state, unknown, when));
+    // An unknown output means the design did not start in two states
+    if (check && unknown != 0)
+      fail($sformatf("random start %0d: %0d output bits unknown %s", start_state, unknown, when));
   endfunction
 
   initial begin
