@@ -35,22 +35,6 @@ module cha_tb_host
   int unsigned rsp_burst;
   int unsigned dat_burst;
 
-  // Random ready, forced high once it has been low for the agent's limit, and low
-  // throughout a burst
-  function automatic logic next_ready(int unsigned percent, inout int unsigned low_run,
-                                      inout int unsigned burst);
-    logic ready;
-    if (burst != 0) begin
-      burst--;
-      low_run++;
-      return 1'b0;
-    end
-    ready   = chance(percent) || (host.ready_low_max != 0 && low_run >= host.ready_low_max);
-    low_run = ready ? 0 : low_run + 1;
-    if (host.burst_pct != 0 && chance(host.burst_pct)) burst = urange(1, host.burst_len);
-    return ready;
-  endfunction
-
   initial begin
     req_valid_o = 1'b0;
     req_o = '0;
@@ -105,9 +89,9 @@ module cha_tb_host
       end
 
       // Random backpressure on every channel the host receives
-      snp_ready_o <= next_ready(host.snp_ready_pct, snp_low_run, snp_burst);
-      rsp_out_ready_o <= next_ready(host.rsp_ready_pct, rsp_low_run, rsp_burst);
-      dat_out_ready_o <= next_ready(host.dat_ready_pct, dat_low_run, dat_burst);
+      snp_ready_o <= host.next_ready(host.snp_ready_pct, snp_low_run, snp_burst);
+      rsp_out_ready_o <= host.next_ready(host.rsp_ready_pct, rsp_low_run, rsp_burst);
+      dat_out_ready_o <= host.next_ready(host.dat_ready_pct, dat_low_run, dat_burst);
     end
   end
 

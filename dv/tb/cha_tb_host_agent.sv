@@ -1,40 +1,17 @@
 // Host last-level cache model
 
-class cha_tb_host_agent;
+typedef struct {
+  host_state_e state;
+  line_data_t data;
+  line_poison_t poison;
+  int unsigned pending;
+  bit pending_reads_only;
+  bit wb_pending;
+} host_line_t;
 
-  typedef struct {
-    host_state_e state;
-    line_data_t data;
-    line_poison_t poison;
-    int unsigned pending;
-    bit pending_reads_only;
-    bit wb_pending;
-  } line_t;
-
-  typedef struct {
-    bit valid;
-    bit raw;
-    cha_opcode_e opcode;
-    cha_line_t line;
-    logic [1:0] beats;
-    line_data_t data;
-    line_poison_t poison;
-    bit error;
-    cha_grant_e grant;
-  } txn_t;
+class cha_tb_host_agent extends cha_tb_requester #(host_line_t);
 
   // Knobs
-  int unsigned snp_ready_pct = 100;
-  int unsigned rsp_ready_pct = 100;
-  int unsigned dat_ready_pct = 100;
-  // Most consecutive cycles a ready may stay low, 0 for no limit
-  int unsigned ready_low_max = 0;
-  // Chance per cycle that a ready drops for a burst of 1 to burst_len cycles
-  int unsigned burst_pct = 0;
-  int unsigned burst_len = 0;
-  int unsigned delay_min[NUM_KINDS];
-  int unsigned delay_max[NUM_KINDS];
-  bit hold[NUM_KINDS];
   bit allow_read_repeat;
   // Keep the queued requests through the next reset and present the first one while reset is
   // still low, so that it is valid in the first cycle after reset
@@ -47,58 +24,18 @@ class cha_tb_host_agent;
   int unsigned max_outstanding = 32;
   cha_line_t pool[$];
 
-  // State
-  line_t lines[cha_line_t];
-  txn_t txns[NUM_TXN_IDS];
-  int unsigned free_ids[$];
-  cha_req_t req_q[$];
-  rsp_item_t rsp_q[$];
-  dat_item_t dat_q[$];
-  int unsigned outstanding;
-  int unsigned snoops_seen[cha_line_t];
-  line_data_t last_grant_data[cha_line_t];
-  line_poison_t last_grant_poison[cha_line_t];
-  bit last_grant_error[cha_line_t];
-  longint unsigned issued;
-  longint unsigned completed;
-  longint unsigned error_answers;
-
-  // Lines held per filter set, for the monitor's capacity check. A line whose writeback
-  // is in flight is not counted, because the home untracks it at the writeback's decision.
-  int unsigned held_per_set[SF_SETS];
-  cha_set_t census_touched[$];
-  bit census_reset;
-
   function new();
-    for (int k = 0; k < NUM_KINDS; k++) begin
-      delay_min[k] = 0;
-      delay_max[k] = 0;
-      hold[k] = 0;
-    end
+    super.new();
     reset();
   endfunction
 
   // Forget everything, as the cache does at reset
   function void reset();
-    lines.delete();
-    foreach (held_per_set[set]) held_per_set[set] = 0;
-    census_touched.delete();
-    census_reset = 1;
-    free_ids.delete();
-    for (int i = 0; i < NUM_TXN_IDS; i++) begin
-      txns[i].valid = 0;
-      free_ids.push_back(i);
-    end
-    req_q.delete();
-    rsp_q.delete();
-    dat_q.delete();
-    outstanding = 0;
-    snoops_seen.delete();
+    clear_requests();
   endfunction
 
-  function line_t get_line(cha_line_t line);
-    line_t entry;
-    if (lines.exists(line)) return lines[line];
+  function host_line_t invalid_line();
+    host_line_t entry;
     entry.state = HOST_I;
     entry.data = '0;
     entry.poison = '0;
@@ -108,36 +45,17 @@ class cha_tb_host_agent;
     return entry;
   endfunction
 
-  function bit counts_as_held(line_t entry);
+  function bit counts_as_held(host_line_t entry);
     return entry.state != HOST_I && !entry.wb_pending;
-  endfunction
-
-  // Store a line's state and keep the census of held lines per set
-  function void put_line(cha_line_t line, line_t entry);
-    bit was_held;
-    bit is_held;
-    cha_set_t set;
-    was_held = lines.exists(line) && counts_as_held(lines[line]);
-    is_held = counts_as_held(entry);
-    lines[line] = entry;
-    if (was_held == is_held) return;
-    set = line[INSTANCE_W+:SET_W];
-    if (is_held) held_per_set[set]++;
-    else held_per_set[set]--;
-    census_touched.push_back(set);
   endfunction
 
   function host_state_e state_of(cha_line_t line);
     return get_line(line).state;
   endfunction
 
-  function bit busy(cha_line_t line);
-    return get_line(line).pending != 0;
-  endfunction
-
   // Check a request against the line state
   function bit legal(cha_opcode_e opcode, cha_line_t line, output string why);
-    line_t entry;
+    host_line_t entry;
     entry = get_line(line);
     why   = "";
     if (free_ids.size() == 0) begin
@@ -162,27 +80,9 @@ class cha_tb_host_agent;
     return why == "";
   endfunction
 
-  function int unsigned alloc_id(cha_opcode_e opcode, cha_line_t line, bit raw);
-    int unsigned id;
-    id = free_ids.pop_front();
-    txns[id].valid = 1;
-    txns[id].raw = raw;
-    txns[id].opcode = opcode;
-    txns[id].line = line;
-    txns[id].beats = 0;
-    txns[id].data = '0;
-    txns[id].poison = '0;
-    txns[id].error = 0;
-    txns[id].grant = GRANT_NONE;
-    outstanding++;
-    issued++;
-    return id;
-  endfunction
-
   // Queue a request; returns 0 with a reason if the state forbids it
   function bit issue(cha_opcode_e opcode, cha_line_t line, output string why);
-    cha_req_t req;
-    line_t entry;
+    host_line_t  entry;
     int unsigned id;
     if (!legal(opcode, line, why)) return 0;
     entry = get_line(line);
@@ -192,24 +92,8 @@ class cha_tb_host_agent;
     if (opcode == OP_WRITEBACK) entry.wb_pending = 1;
     if (opcode == OP_EVICT) entry.state = HOST_I;
     put_line(line, entry);
-    req.opcode = opcode;
-    req.txn_id = TXN_ID_W'(id);
-    req.addr   = addr_of(line);
-    req.epoch  = '0;
-    req_q.push_back(req);
+    queue_request(opcode, id, addr_of(line));
     return 1;
-  endfunction
-
-  // Queue any opcode and address, for error tests; the cache state is not touched
-  function void issue_raw(cha_opcode_e opcode, logic [ADDR_W-1:0] addr);
-    cha_req_t req;
-    int unsigned id;
-    id = alloc_id(opcode, line_of(addr), 1);
-    req.opcode = opcode;
-    req.txn_id = TXN_ID_W'(id);
-    req.addr = addr;
-    req.epoch = '0;
-    req_q.push_back(req);
   endfunction
 
   // Write random bytes into a Unique line
@@ -221,7 +105,7 @@ class cha_tb_host_agent;
   endfunction
 
   function bit store_mask(cha_line_t line, line_mask_t mask);
-    line_t entry;
+    host_line_t entry;
     entry = get_line(line);
     if (entry.state != HOST_E && entry.state != HOST_M) return 0;
     if (entry.pending != 0) return 0;
@@ -232,66 +116,16 @@ class cha_tb_host_agent;
     return 1;
   endfunction
 
-  function void complete(int unsigned id);
-    line_t entry;
-    if (!txns[id].raw) begin
-      entry = get_line(txns[id].line);
-      if (entry.pending > 0) entry.pending--;
-      put_line(txns[id].line, entry);
-    end
-    txns[id].valid = 0;
-    free_ids.push_back(id);
-    outstanding--;
-    completed++;
-  endfunction
-
-  function longint unsigned due_of(answer_kind_e kind);
-    return cycle + urange(delay_min[kind], delay_max[kind]);
-  endfunction
-
-  function void push_rsp(cha_rsp_op_e opcode, logic [TXN_ID_W-1:0] trk, answer_kind_e kind);
-    rsp_item_t item;
-    item.msg = '0;
-    item.msg.opcode = opcode;
-    item.msg.trk_id = trk;
-    item.kind = kind;
-    item.due = due_of(kind);
-    item.held = hold[kind];
-    item.raw_epoch = 0;
-    rsp_q.push_back(item);
-  endfunction
-
-  function void push_line(logic [TXN_ID_W-1:0] trk, line_data_t data, line_poison_t poison,
-                          answer_kind_e kind);
-    dat_item_t item;
-    longint unsigned due;
-    due = due_of(kind);
-    for (int b = 0; b < BEATS; b++) begin
-      item.msg = '0;
-      item.msg.trk_id = trk;
-      item.msg.beat = BEAT_W'(b);
-      item.msg.byte_en = '1;
-      item.msg.poison = poison[BEAT_WORDS*b+:BEAT_WORDS];
-      item.msg.data = data[DATA_W*b+:DATA_W];
-      item.kind = kind;
-      item.due = due;
-      item.held = hold[kind];
-      item.raw_epoch = 0;
-      dat_q.push_back(item);
-    end
-  endfunction
-
   // Snoop-invalidate: answer from the state at arrival, and drop the line
   function void on_snoop(cha_snp_t snp);
-    cha_line_t line;
-    line_t entry;
+    cha_line_t  line;
+    host_line_t entry;
     line  = line_of(snp.addr);
     entry = get_line(line);
-    if (snoops_seen.exists(line)) snoops_seen[line]++;
-    else snoops_seen[line] = 1;
+    count_snoop(line);
     if (entry.state == HOST_M) begin
       push_rsp(RSP_SNP_ACK_DATA, snp.trk_id, KIND_SNOOP);
-      push_line(snp.trk_id, entry.data, entry.poison, KIND_SNOOP);
+      push_line(snp.trk_id, entry.data, entry.poison, '1, KIND_SNOOP);
     end else begin
       push_rsp(RSP_SNP_ACK, snp.trk_id, KIND_SNOOP);
     end
@@ -302,14 +136,9 @@ class cha_tb_host_agent;
   // Completions and data requests
   function void on_rsp(cha_rsp_t rsp);
     int unsigned id;
-    line_t entry;
+    host_line_t  entry;
+    if (!take_rsp(rsp)) return;
     id = rsp.txn_id;
-    if (!txns[id].valid) return;
-    if (rsp.error) error_answers++;
-    if (txns[id].raw) begin
-      complete(id);
-      return;
-    end
     entry = get_line(txns[id].line);
     case (txns[id].opcode)
       OP_CLEAN_UNIQUE: begin
@@ -322,7 +151,7 @@ class cha_tb_host_agent;
       end
       OP_WRITEBACK: begin
         if (rsp.opcode == RSP_COMP_DATAREQ) begin
-          push_line(rsp.trk_id, entry.data, entry.poison, KIND_DATA);
+          push_line(rsp.trk_id, entry.data, entry.poison, '1, KIND_DATA);
           entry.state = HOST_I;
         end else if (entry.state == HOST_M) begin
           // Stale answer while still Modified: the data is lost, the reference model says so
@@ -339,23 +168,9 @@ class cha_tb_host_agent;
   // Read data and data for a clean-unique that was snooped out
   function void on_dat(cha_dat_t dat);
     int unsigned id;
-    line_t entry;
+    host_line_t  entry;
+    if (!take_dat(dat)) return;
     id = dat.txn_id;
-    if (!txns[id].valid) return;
-    txns[id].data[DATA_W*dat.beat+:DATA_W] = dat.data;
-    txns[id].poison[BEAT_WORDS*dat.beat+:BEAT_WORDS] = dat.poison;
-    txns[id].error |= dat.error;
-    txns[id].grant = dat.grant;
-    txns[id].beats[dat.beat] = 1'b1;
-    if (txns[id].beats != 2'b11) return;
-    last_grant_data[txns[id].line]   = txns[id].data;
-    last_grant_poison[txns[id].line] = txns[id].poison;
-    last_grant_error[txns[id].line]  = txns[id].error;
-    if (txns[id].error) begin
-      error_answers++;
-      complete(id);
-      return;
-    end
     if (!txns[id].raw) begin
       entry = get_line(txns[id].line);
       entry.state = (dat.grant == GRANT_SHARED) ? HOST_S : HOST_E;
@@ -367,33 +182,10 @@ class cha_tb_host_agent;
     complete(id);
   endfunction
 
-  // Pick the oldest answer that is due and not held
-  function int pick_rsp();
-    foreach (rsp_q[i]) if (!rsp_q[i].held && rsp_q[i].due <= cycle) return i;
-    return -1;
-  endfunction
-
-  function int pick_dat();
-    foreach (dat_q[i]) if (!dat_q[i].held && dat_q[i].due <= cycle) return i;
-    return -1;
-  endfunction
-
-  function void set_hold(answer_kind_e kind, bit value);
-    hold[kind] = value;
-    if (!value) begin
-      foreach (rsp_q[i]) if (rsp_q[i].kind == kind) rsp_q[i].held = 0;
-      foreach (dat_q[i]) if (dat_q[i].kind == kind) dat_q[i].held = 0;
-    end
-  endfunction
-
-  function bit idle();
-    return outstanding == 0 && req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0;
-  endfunction
-
   // Random traffic, one decision a cycle
   function void random_step();
     cha_line_t line;
-    line_t entry;
+    host_line_t entry;
     string why;
     cha_opcode_e opcode;
     if (!random_on || pool.size() == 0) return;

@@ -123,16 +123,7 @@ module cha_tb_memory
   // Random ready, forced high once it has been low for stall_max cycles, low in a burst
   function automatic logic next_ready(int unsigned percent, inout int unsigned low_run,
                                       inout int unsigned burst);
-    logic ready;
-    if (burst != 0) begin
-      burst--;
-      low_run++;
-      return 1'b0;
-    end
-    ready   = chance(percent) || (stall_max != 0 && low_run >= stall_max);
-    low_run = ready ? 0 : low_run + 1;
-    maybe_burst(burst);
-    return ready;
+    return random_ready(percent, stall_max, burst_pct, burst_len, low_run, burst);
   endfunction
 
   bit trace;

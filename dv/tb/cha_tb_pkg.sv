@@ -98,6 +98,23 @@ package cha_tb_pkg;
     return (urand() % 100) < percent;
   endfunction
 
+  // Random ready, forced high once it has been low for low_max cycles (0 for no limit), and low
+  // throughout a burst of 1 to burst_len cycles that starts with a chance of burst_pct a cycle
+  function automatic logic random_ready(int unsigned percent, int unsigned low_max,
+                                        int unsigned burst_pct, int unsigned burst_len,
+                                        inout int unsigned low_run, inout int unsigned burst);
+    logic ready;
+    if (burst != 0) begin
+      burst--;
+      low_run++;
+      return 1'b0;
+    end
+    ready   = chance(percent) || (low_max != 0 && low_run >= low_max);
+    low_run = ready ? 0 : low_run + 1;
+    if (burst_pct != 0 && chance(burst_pct)) burst = urange(1, burst_len);
+    return ready;
+  endfunction
+
   function automatic line_data_t random_line();
     line_data_t data;
     for (int i = 0; i < LINE_BITS / 32; i++) data[32*i+:32] = urand();
@@ -174,6 +191,7 @@ package cha_tb_pkg;
   longint unsigned host_accept_cycle[cha_line_t];
 
   // Models
+  `include "cha_tb_requester.sv"
   `include "cha_tb_host_agent.sv"
   `include "cha_tb_region_agent.sv"
   `include "cha_tb_ref_model.sv"

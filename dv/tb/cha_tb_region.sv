@@ -44,24 +44,6 @@ module cha_tb_region
   int unsigned rsp_burst;
   int unsigned dat_burst;
 
-  // Random ready, forced high once it has been low for the agent's limit, and low
-  // throughout a burst
-  function automatic logic next_ready(int unsigned percent, inout int unsigned low_run,
-                                      inout int unsigned burst);
-    logic ready;
-    if (burst != 0) begin
-      burst--;
-      low_run++;
-      return 1'b0;
-    end
-    ready = chance(percent) ||
-        (region[REGION].ready_low_max != 0 && low_run >= region[REGION].ready_low_max);
-    low_run = ready ? 0 : low_run + 1;
-    if (region[REGION].burst_pct != 0 && chance(region[REGION].burst_pct))
-      burst = urange(1, region[REGION].burst_len);
-    return ready;
-  endfunction
-
   initial begin
     req_valid_o = 1'b0;
     req_o = '0;
@@ -160,13 +142,13 @@ module cha_tb_region
         end
       end
 
-      snp_ready_o <= !region[REGION].vanish && next_ready(
+      snp_ready_o <= !region[REGION].vanish && region[REGION].next_ready(
           region[REGION].snp_ready_pct, snp_low_run, snp_burst
       );
-      rsp_out_ready_o <= !region[REGION].vanish && next_ready(
+      rsp_out_ready_o <= !region[REGION].vanish && region[REGION].next_ready(
           region[REGION].rsp_ready_pct, rsp_low_run, rsp_burst
       );
-      dat_out_ready_o <= !region[REGION].vanish && next_ready(
+      dat_out_ready_o <= !region[REGION].vanish && region[REGION].next_ready(
           region[REGION].dat_ready_pct, dat_low_run, dat_burst
       );
     end
