@@ -1,4 +1,5 @@
 rtl/pkg/cha_pkg.sv
+dv/unit/cha_unit_pkg.sv
 rtl/common/cha_fifo.sv
 rtl/common/cha_rr_arb.sv
 rtl/common/cha_onehot_mux.sv

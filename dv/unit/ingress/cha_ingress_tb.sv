@@ -2,6 +2,7 @@
 
 module cha_ingress_tb;
   import cha_pkg::*;
+  import cha_unit_pkg::*;
 
   localparam logic [INSTANCE_W-1:0] INSTANCE = INSTANCE_W'(2);
   localparam int unsigned MAX_CYCLES = 200000;
@@ -93,17 +94,7 @@ module cha_ingress_tb;
       .ing_err_o              (ing_err)
   );
 
-  int errors = 0;
-  int checks = 0;
   int cycle = 0;
-
-  task automatic check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("check failed at cycle %0d: %s", cycle, message);
-    end
-  endtask
 
   // Expected requests per source, in order
   cha_ing_req_t expected_req   [  NUM_PORTS] [$];
@@ -829,12 +820,7 @@ module cha_ingress_tb;
     test_txn_table();
     test_error_flood();
 
-    if (errors == 0) begin
-      $display("TEST cha_ingress_tb PASSED (%0d checks)", checks);
-    end else begin
-      $display("TEST cha_ingress_tb FAILED (%0d of %0d checks)", errors, checks);
-      $fatal(1, "ingress test failed");
-    end
+    report_verdict("cha_ingress_tb");
     $finish;
   end
 

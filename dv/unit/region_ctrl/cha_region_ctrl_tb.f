@@ -1,4 +1,5 @@
 rtl/pkg/cha_pkg.sv
+dv/unit/cha_unit_pkg.sv
 rtl/common/cha_fifo.sv
 rtl/region_ctrl/cha_region_ctrl.sv
 rtl/region_ctrl/cha_sf_walk.sv

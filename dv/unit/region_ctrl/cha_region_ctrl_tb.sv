@@ -2,6 +2,7 @@
 
 module cha_region_ctrl_tb;
   import cha_pkg::*;
+  import cha_unit_pkg::*;
 
   localparam int unsigned MAX_CYCLES = 400000;
   localparam int unsigned ROW_LATENCY = 3;
@@ -101,17 +102,7 @@ module cha_region_ctrl_tb;
       .walk_rcm_done_o       (walk_rcm_done)
   );
 
-  int errors = 0;
-  int checks = 0;
   int cycle = 0;
-
-  task automatic check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("check failed at cycle %0d: %s", cycle, message);
-    end
-  endtask
 
   task automatic step(int cycles);
     repeat (cycles) @(posedge clk);
@@ -562,12 +553,7 @@ module cha_region_ctrl_tb;
     test_failure();
     test_epoch_wrap();
 
-    if (errors == 0) begin
-      $display("TEST cha_region_ctrl_tb PASSED (%0d checks)", checks);
-    end else begin
-      $display("TEST cha_region_ctrl_tb FAILED (%0d of %0d checks)", errors, checks);
-      $fatal(1, "region control test failed");
-    end
+    report_verdict("cha_region_ctrl_tb");
     $finish;
   end
 

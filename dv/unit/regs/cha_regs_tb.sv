@@ -2,6 +2,7 @@
 
 module cha_regs_tb;
   import cha_pkg::*;
+  import cha_unit_pkg::*;
 
   localparam int unsigned LOG_DEPTH = 16;
   localparam logic [11:0] REGION_BLOCK = 12'h100;
@@ -73,8 +74,6 @@ module cha_regs_tb;
       .err_rec_i              (err_rec)
   );
 
-  int errors = 0;
-  int checks = 0;
   int quiesce_pulses[NUM_REGIONS];
   int enable_pulses [NUM_REGIONS];
 
@@ -89,14 +88,6 @@ module cha_regs_tb;
   function automatic logic [11:0] region_addr(int region, logic [11:0] offset);
     return REGION_BLOCK + REGION_STRIDE * 12'(region) + offset;
   endfunction
-
-  task automatic check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("check failed: %s", message);
-    end
-  endtask
 
   // One APB4 transfer, setup phase then access phase
   task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
@@ -600,12 +591,7 @@ module cha_regs_tb;
     test_log_lanes();
     test_counters();
 
-    if (errors == 0) begin
-      $display("TEST cha_regs_tb PASSED (%0d checks)", checks);
-    end else begin
-      $display("TEST cha_regs_tb FAILED (%0d of %0d checks)", errors, checks);
-      $fatal(1, "register test failed");
-    end
+    report_verdict("cha_regs_tb");
     $finish;
   end
 

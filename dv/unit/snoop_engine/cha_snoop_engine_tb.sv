@@ -2,6 +2,7 @@
 
 module cha_snoop_engine_tb;
   import cha_pkg::*;
+  import cha_unit_pkg::*;
 
   localparam int unsigned MAX_CYCLES = 20000;
 
@@ -73,18 +74,8 @@ module cha_snoop_engine_tb;
       .snp_err_o              (snp_err)
   );
 
-  int errors = 0;
-  int checks = 0;
   cha_err_rec_t records[$];
   int done_pulses[NUM_TRACKERS];
-
-  task automatic check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      $error("check failed: %s", message);
-    end
-  endtask
 
   // Collect error records and completions
   always @(posedge clk) begin
@@ -217,12 +208,7 @@ module cha_snoop_engine_tb;
 
     test_records();
 
-    if (errors == 0) begin
-      $display("TEST cha_snoop_engine_tb PASSED (%0d checks)", checks);
-    end else begin
-      $display("TEST cha_snoop_engine_tb FAILED (%0d of %0d checks)", errors, checks);
-      $fatal(1, "snoop engine test failed");
-    end
+    report_verdict("cha_snoop_engine_tb");
     $finish;
   end
 
