@@ -50,6 +50,7 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
     forced_q.delete();
     credits = 0;
     last_snoop_trk.delete();
+    last_grant_trk.delete();
   endfunction
 
   // Hand out transaction IDs from 0 again, as a newly loaded accelerator would

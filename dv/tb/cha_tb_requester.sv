@@ -38,6 +38,7 @@ virtual class cha_tb_requester #(
   dat_item_t dat_q[$];
   int unsigned outstanding;
   int unsigned snoops_seen[cha_line_t];
+  logic [TXN_ID_W-1:0] last_grant_trk[cha_line_t];
   line_data_t last_grant_data[cha_line_t];
   line_poison_t last_grant_poison[cha_line_t];
   bit last_grant_error[cha_line_t];
@@ -181,6 +182,7 @@ virtual class cha_tb_requester #(
     last_grant_data[txns[id].line]   = txns[id].data;
     last_grant_poison[txns[id].line] = txns[id].poison;
     last_grant_error[txns[id].line]  = txns[id].error;
+    last_grant_trk[txns[id].line]    = dat.trk_id;
     if (txns[id].error) begin
       error_answers++;
       complete(id);
