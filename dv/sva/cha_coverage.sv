@@ -286,6 +286,7 @@ module cha_coverage
       bins memory_bresp = {ERR_MEM_BRESP};
       bins memory_poison = {ERR_MEM_POISON};
       bins timeout = {ERR_TIMEOUT};
+      bins no_credit = {ERR_NO_CREDIT};
     }
   endgroup
 

@@ -11,7 +11,6 @@ package cha_tb_pkg;
   localparam int unsigned BEAT_WORDS = BEAT_BYTES / 8;
   localparam int unsigned NUM_TXN_IDS = 1 << TXN_ID_W;
   localparam int unsigned ERROR_PRINT_LIMIT = 20;
-  localparam cha_err_e ERR_CODE_NO_CREDIT = cha_err_e'(4'hc);
 
   typedef logic [LINE_BITS-1:0] line_data_t;
   typedef logic [LINE_BYTES-1:0] line_mask_t;

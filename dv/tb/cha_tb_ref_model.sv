@@ -230,7 +230,7 @@ class cha_tb_ref_model;
   // A region request that passed the gate and the epoch check but found no credit
   function void on_credit_drop(int unsigned region, cha_req_t req);
     drop_credit[region]++;
-    log_event(ERR_CODE_NO_CREDIT, region, req.addr, req.txn_id);
+    log_event(ERR_NO_CREDIT, region, req.addr, req.txn_id);
   endfunction
 
   // An R beat with an error: the record names the requester whose tracker number is the RID,

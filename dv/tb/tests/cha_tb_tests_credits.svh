@@ -81,7 +81,7 @@
     int unsigned codes;
     codes = 0;
     for (int i = first_event; i < ref_model.error_events.size(); i++)
-      if (ref_model.error_events[i].code == ERR_CODE_NO_CREDIT) codes++;
+      if (ref_model.error_events[i].code == ERR_NO_CREDIT) codes++;
     if (codes != OVERRUN)
       fail($sformatf("%s: %0d credit drops expected in the log, the test sent %0d (testbench)",
                      what, codes, OVERRUN));
