@@ -19,6 +19,8 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
   line_mask_t wp_mask;
   bit hang;
   bit vanish;
+  // Requests it may send without holding a credit, which the home then drops
+  int unsigned credit_fault;
 
   // Set while the region is failed: what it still sends is dropped by the home, so its
   // requests end as soon as they leave
@@ -37,6 +39,7 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
   longint unsigned credit_pulses;
   cha_req_t forced_q[$];
   logic [TXN_ID_W-1:0] last_snoop_trk[cha_line_t];
+  longint unsigned credit_drops;
 
   function new(int unsigned index);
     super.new();
@@ -49,6 +52,7 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
     failed = 0;
     forced_q.delete();
     credits = 0;
+    credit_fault = 0;
     last_snoop_trk.delete();
     last_grant_trk.delete();
   endfunction
@@ -141,6 +145,23 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
     rsp_q   = rsp_kept;
     dat_q   = dat_kept;
     failed  = 1;
+  endfunction
+
+  // The home dropped a request for want of a credit, so nothing will answer it
+  function void credit_dropped(int unsigned id);
+    region_line_t entry;
+    if (!txns[id].valid) return;
+    if (!txns[id].raw) begin
+      entry = get_line(txns[id].line);
+      if (entry.pending > 0) entry.pending--;
+      if (txns[id].opcode == OP_WRITEBACK) entry.wb_pending = 0;
+      if (txns[id].opcode == OP_EVICT) entry.state = OWN_CLEAN;
+      put_line(txns[id].line, entry);
+    end
+    txns[id].valid = 0;
+    free_ids.push_back(id);
+    outstanding--;
+    credit_drops++;
   endfunction
 
   // Recall: full line if dirty, then invalidate
