@@ -392,3 +392,47 @@ worked cases through them.
      - serious
      - The count loads ``REGION_CREDITS`` in the cycle the new epoch appears, is zero at reset and while the region is failed, is charged only by requests that pass the gate and epoch checks, and adds only the pulses for requests that left the FIFO. A request is checked before a pulse of the same cycle is added. A request without a credit, or one that finds the FIFO full, is dropped, counted in ``DROP_CREDIT`` and logged as ``ERR_NO_CREDIT``.
      - ``credit_overrun_active`` (planned), ``credit_overrun_quiesce`` (planned), ``credit_overrun_reenable`` (planned), ``unit:cha_ingress_tb``, ``unit:cha_regs_tb``; assertions ``a_count_conserved``, ``a_count_load``, ``a_count_failed``, ``a_push_with_credit``, ``a_count_covers_region``, ``a_handoff_room``
+
+
+Review of the data buffer write bandwidth
+-----------------------------------------
+
+The data buffer was reorganized with a RAM per beat and per writer, and the
+loaded drain's write bandwidth was restated at the fixed workload. RC2 and RC4
+are the cases of the release review that this change answers. A reviewer who
+had not written the plan worked cases through it and found B1 to B3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RC2
+     - With two writes a cycle, memory data and recall data for one slot and beat land in the same cycle (recall latency equal to memory latency). The stale memory data can win, and memory poison can mark words that the dirty data replaced.
+     - serious
+     - In such a cycle memory fills only bytes that neither the slot nor the inbound write holds, and its poison enters only the words it fills. The checker asserts both on that cycle and the resulting valid bytes and poison.
+     - ``dbuf_same_cycle_merge`` (the same-cycle case met in 3 iterations, both beats each), the data buffer checker in every test
+   * - RC4
+     - Keeping W busy does not bring a loaded dirty drain within 6,000 cycles at the fixed workload. 4,096 beats leave 0.317 W beats a cycle for the others, who write 0.418 at 60% kept.
+     - serious
+     - The interface specification states the arithmetic at the fixed workload. W priority for the drain cannot meet both targets, because at most 128 beats can be deferred past the drain against an excess of 605, so it is not built and the miss stays listed with its bound.
+     - ``drain_loaded`` seeds 1 to 3 (run), arithmetic
+   * - B1
+     - Read contests alternated between the readers. With response lines spaced by one idle cycle the copy for W lost one cycle in seven and read at most 0.857 beats a cycle, no better than the old W figure.
+     - serious
+     - The copy read wins every contest, so it never waits. A response read waits at most one cycle per line, because the streaming copy holds each bank every second cycle.
+     - the data buffer checker (the copy read never waits), ``drain_loaded_w_busy``
+   * - B2
+     - The bound stated for the loaded drain counted one inbound beat per W beat, but the running regions send 1.11 (1.13 with the tracker pool), because a write-partial to a line the writer holds dirty brings in recall data and write data. The inbound bound is above the W bound (7,760 against 7,041 cycles with the tracker pool). The deferral argument counted 48 general trackers where the build then had 40.
+     - minor
+     - The interface specification states both bounds and names the inbound one as the reason for the miss. The deferrable beats are counted from the tracker pool's limit of 48 entries for requests (128 beats).
+     - ``drain_loaded`` seed 1, arithmetic
+   * - B3
+     - No test or cover point was planned for the same-cycle write, a write held by a read, or a read contest.
+     - minor
+     - The directed test is in the test plan, and the checker covers the three cases in each bank.
+     - ``dbuf_same_cycle_merge``, cover points of the data buffer checker (a held write and a contest in bank 1 were not reached by ``mixed_random``, ``mixed_random_stalls``, ``dbuf_bank_share`` or ``dbuf_same_cycle_merge``, and ``make coverage`` has not been run)

@@ -47,7 +47,7 @@ Units
      - AXI5 manager, read queue and hold queue, writeback buffer with merging and poison, issued-write table
    * - Data buffer
      - ``cha_data_buffer``
-     - 64 line slots in two RAM banks by beat, byte-valid and poison state, byte ranking
+     - 64 line slots in four RAMs (by beat and by writer), inbound, full and poison state, byte ranking
    * - Response unit
      - ``cha_response``
      - Per-port response and data queues toward the requesters
@@ -382,6 +382,166 @@ data) always writes its enabled bytes, memory data writes only bytes not yet
 valid. For poison, a write that is not poisoned clears a 64-bit word's poison bit
 only if it writes all eight bytes of the word, and otherwise the bits are ORed.
 
+Data buffer organization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each beat of a slot is kept in two RAMs, one written only by inbound data from
+the ingress and one written only by memory read data. Each writer therefore has
+its own write port in both beat banks, and memory data never waits for inbound
+data or the reverse. A read takes one slot and beat from both RAMs of that
+beat's bank at the same address. A byte mask in flops, set by inbound writes,
+then selects each byte: the inbound RAM's byte where inbound data has written
+it, and the memory RAM's byte otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - RAM
+     - Size
+     - Written by
+     - Write mask
+   * - inbound, beat 0 and beat 1
+     - 64 x 256 bits each
+     - ingress beats with that beat number
+     - the beat's byte enables
+   * - memory, beat 0 and beat 1
+     - 64 x 256 bits each
+     - R beats with that beat number
+     - the bytes that memory fills (below)
+
+.. list-table:: State in flops, per slot and beat
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - State
+     - Bits
+     - Use
+   * - inbound
+     - 32
+     - bytes written by inbound data, which select the inbound RAM at a read
+   * - full
+     - 1
+     - memory data has filled every other byte, or ``trk_dbuf_poison`` marked the line
+   * - poison
+     - 4
+     - one bit per 64-bit word
+   * - read error
+     - 1 per slot
+     - memory returned an error for the slot's read
+
+Memory writes whole beats (or none, for a read error), so a beat's valid bytes
+are its inbound bytes, or all 32 once it is full. The four RAMs hold 65,536 bits
+in 16 ``fakeregfile_64x64`` macros, against 32,768 bits in 8 macros with one RAM
+per beat. The flops hold 4,800 bits, against 4,672 when a byte-valid mask stood
+in place of the inbound mask and full bit. ``trk_dbuf_clear`` clears all of a
+slot's state.
+
+Ingress beats still pass through a two-entry FIFO. In every cycle the head of
+the FIFO is written to the inbound RAM of its beat's bank and the memory beat to
+the memory RAM of its beat's bank. A write is held for one cycle only when a
+reader asks for the same slot and beat in that cycle, because the macros return
+undefined data for a read of the word being written. The hold is rare, because
+a slot is normally read only after its data has arrived.
+
+Memory data fills only the bytes that are neither valid in the slot nor written
+by an inbound write to the same slot and beat in the same cycle, and none of a
+slot poisoned in that cycle. Its poison enters only the words in which it fills
+a byte. The two writes of such a cycle touch disjoint bytes, so the slot ends as
+it would with the inbound write first. This is the rule of the interface
+specification, under Memory errors and poison, for data that arrives in the same
+cycle.
+
+The memory interface reads both beats of a slot, one a cycle, to copy the line
+into the writeback buffer, and every W beat is read from the data buffer once in
+this way. The response unit reads the beats it sends to requesters, one a cycle.
+When both readers ask for the same bank in one cycle, the copy read wins, so
+``dbuf_mem_rd_ready`` is always high and W never waits for a response read. The
+copy reads beat 0 and beat 1 of a line in consecutive cycles and starts the next
+line's beat 0 in the cycle after, so while it streams it holds each bank every
+second cycle. A response read that loses therefore gets the bank in the next
+cycle, and then the two readers are in opposite banks until the response
+reader's next line starts. A response read waits at most one cycle per line.
+Alternating wins would cost the copy a cycle whenever a response line starts in
+its phase after a gap, which keeps the copy near 0.86 reads a cycle with
+response lines spaced by one idle cycle.
+
+Read data returns one cycle after the read. The inbound, full and poison bits
+are captured in the read cycle, and the bytes are chosen after the RAM outputs.
+
+The table gives the accesses per cycle with R at its 90% target and one inbound
+beat a cycle, the most the ingress delivers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Access
+     - Demanded per cycle
+     - Offered per cycle
+   * - memory writes
+     - 0.9 (one per R beat)
+     - one write port per bank in the memory RAMs, never shared
+   * - inbound writes
+     - 1
+     - one write port per bank in the inbound RAMs, never shared
+   * - copy reads for W
+     - up to 1 (one per W beat)
+     - two read ports, one per bank, shared by both readers, with the copy first, so 1
+   * - response reads
+     - up to 1 (0.9 for read data at the R target)
+     - the bank the copy leaves free, so 1 less at most one cycle per line
+   * - all reads
+     - up to 2
+     - 2
+
+With one RAM per beat, each bank's one write port took half of both writers'
+beats, 0.95 writes a cycle at these rates, and every cycle in which both writers
+had a beat for the same bank cost one of them a cycle. In the loaded dirty drain
+that cost fell on the inbound stream (below).
+
+Limit of the inbound stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recall data of a drain and the other regions' write data enter the data
+buffer by the ingress's single data stream, one beat a cycle. The counts below
+were taken at the data buffer's ports in ``make sim TEST=drain_loaded SEED=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Count
+     - Unloaded (6,000 cycles)
+     - Dirty drain (9,666 cycles)
+   * - inbound beats written
+     - 4,721 (0.79 a cycle)
+     - 9,662 (1.00 a cycle)
+   * - cycles the inbound head waited
+     - 0
+     - 0
+   * - W beats
+     - 4,183 (0.70 a cycle)
+     - 9,080 (0.94 a cycle)
+
+The running regions send 1.13 inbound beats for each W beat (4,721 against
+4,183), because a write-partial to a line that the region itself holds dirty
+recalls the line first, so the recall data and the write data both enter and
+memory gets one line. While the inbound stream is full, a drain that takes ``T``
+cycles with the others writing ``o`` W beats in that time satisfies
+``T = 4,096 + 1.13 o``, and W carries a beat in ``(4,096 + o) / T`` of the
+cycles. In the drain above the others wrote 4,984 W beats (0.52 a cycle) from
+5,566 inbound beats, so W carried a beat in 94% of the cycles. The data buffer
+no longer holds the stream back, and the drain is set by the drain's share of
+the inbound stream. That share comes from the ingress's round-robin over the
+ports with beats waiting, and it leaves the others 72% of their throughput,
+well above the 60% they need. Priority for recall data on the inbound stream
+would bring the drain toward the inbound bound of 7,760 cycles (the interface
+specification, under Write bandwidth of a loaded drain). A second ingress data
+stream, one per beat number, would raise the stream to two beats a cycle. The
+inbound RAMs already have a write port per beat, but the data buffer's port
+toward the ingress would need a second write interface.
+
 Tracker and response unit
 -------------------------
 
@@ -534,7 +694,7 @@ above.
 Pacing counts the walk's starts, not its slots in the filter. A spawned lookup
 reaches the filter two or more cycles after its spawn, so a set read and a
 spawned lookup can still take two slots in a row, but over a drain the walk
-takes half of the slots (2,560 of the 5,160 cycles of ``drain_loaded_clean``,
+takes half of the slots (2,560 of the 5,171 cycles of ``drain_loaded_clean``,
 seed 1). A loaded clean drain therefore takes about 2 x 2,560 = 5,120 cycles,
 and the running regions get the other half of the lookups. The
 walk's checker asserts that a paced walk starts no two set reads or spawns in
@@ -544,11 +704,13 @@ a gap whenever it has a line to spawn and room for it.
 With dirty lines, each recall waits for its data on the single stream that the
 ingress writes into the data buffer, which the others' writes also use, and
 each line needs two W beats. The drain is then set by that stream and by W
-rather than by lookup slots. The walk starts about 0.28 set reads or spawns a
-cycle (2,560 in the 9,140 cycles of ``drain_loaded``, seed 1), well below the
-paced rate, and its in-flight limit sets how many recalls wait for the stream. The write bandwidth that both loaded targets
-need together is given in the interface specification, under Write bandwidth of
-a loaded drain.
+rather than by lookup slots. The walk starts about 0.27 set reads or spawns a
+cycle (2,560 in the 9,659 cycles of ``drain_loaded``, seed 1), well below the
+paced rate, and its in-flight limit sets how many recalls wait for the stream.
+The write bandwidth that both loaded targets need together is given in the
+interface specification, under Write bandwidth of a loaded drain. For
+``drain_loaded`` the table also gives the fraction of the drain's cycles in which
+W carried a beat, from the test's own count of W beats.
 
 The following figures were measured with ``make sim TEST=<test> SEED=<seed>``
 at the reset settings. ``make test`` runs seed 1 of each test and seeds 2 and 3
@@ -576,51 +738,51 @@ regions 1, 2 and 3 during the drain.
      - within 6,000 cycles
    * - ``quiesce_read_own_behind_walk``
      - 1, 2, 3
-     - 4,151
+     - 4,149
      - other regions idle
      - within 6,000 cycles
    * - ``drain_loaded_clean``
      - 1
-     - 5,160
-     - 71.7%, 72.0%, 71.9%
+     - 5,171
+     - 64.9%, 63.6%, 63.7%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 2
-     - 5,160
-     - 71.6%, 71.7%, 72.3%
+     - 5,174
+     - 64.2%, 65.1%, 63.9%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 3
-     - 5,153
-     - 71.3%, 71.2%, 71.1%
+     - 5,175
+     - 62.8%, 63.4%, 64.3%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 1
-     - 9,140 (missed)
-     - 63.5%, 63.2%, 63.7%
+     - 9,659 (missed), W 93.9%, W bound 7,041
+     - 71.8%, 72.2%, 73.3%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 2
-     - 9,202 (missed)
-     - 63.9%, 63.3%, 63.6%
+     - 9,511 (missed), W 94.4%, W bound 7,017
+     - 72.4%, 71.4%, 72.4%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 3
-     - 9,283 (missed)
-     - 63.8%, 64.3%, 63.8%
+     - 9,895 (missed), W 93.5%, W bound 7,068
+     - 71.8%, 71.7%, 71.8%
      - 6,000 cycles and 60%
    * - ``drain_loaded_stress``
      - 1
-     - 8,333 (bound 7,150)
-     - 61.5%, 61.6%, 61.6%
+     - 9,497 (bound 7,441)
+     - 75.8%, 75.8%, 75.9%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 2
-     - 8,345 (bound 7,162)
-     - 61.6%, 61.5%, 61.5%
+     - 9,534 (bound 7,509)
+     - 75.4%, 75.3%, 75.3%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 3
-     - 8,275 (bound 7,161)
-     - 61.5%, 61.5%, 61.4%
+     - 9,501 (bound 7,500)
+     - 75.4%, 75.3%, 75.1%
      - 60%, drain reported against its bound

@@ -248,7 +248,7 @@ Features
      - listed
    * - Data buffer merge
      - ``dbuf_same_cycle_merge``
-     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders
+     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders. The data buffer's checker covers the same-cycle write in each bank, a write held by a read of its slot and beat, and a read contest in each bank.
      - listed
    * - Writeback buffer merge
      - ``wb_merge``
