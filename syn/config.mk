@@ -40,5 +40,12 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 # after which hold is not repaired again
 export HOLD_SLACK_MARGIN = 10
 
+# The snoop filter's 36 macros stand in columns, each behind a channel sized from
+# its pin count, on a floorplan sized from the macros and the cells
+ifeq ($(DESIGN_NAME),cha_snoop_filter)
+export PRE_FLOORPLAN_TCL = $(PNR_SYN_DIR)/floorplan_columns.tcl
+export MACRO_PLACEMENT_TCL = $(PNR_SYN_DIR)/place_columns.tcl
+endif
+
 # Per-corner slack and routing figures for the sign-off check
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/signoff_report.tcl
