@@ -16,7 +16,7 @@ fail() {
 [ -f "$drc" ] || { echo "pnr: $unit: no router DRC report $drc"; exit 1; }
 
 # Every line of the sign-off report must be one of the forms read below
-unparsed=$(grep -v -c -E '^(cells|nets|slack) ' "$signoff")
+unparsed=$(grep -v -c -E '^(cells|hold|nets|slack) ' "$signoff")
 [ "$unparsed" -eq 0 ] || fail "$unparsed unparsed lines in $signoff"
 
 # Cells and area
@@ -24,6 +24,13 @@ line=$(grep -E '^cells [0-9]+ macros [0-9]+ area [0-9.]+ core [0-9.]+$' "$signof
 [ -n "$line" ] || fail "no cell count in $signoff"
 read -r _ cells _ macros _ area _ core <<< "$line"
 echo "pnr: $unit: ${cells:-?} cells, ${macros:-?} macros, cell area ${area:-?} um2 in a core of ${core:-?} um2"
+line=$(grep -E '^hold buffers [0-9]+$' "$signoff")
+if [ -z "$line" ] || [ -z "${cells:-}" ]; then
+  fail "no hold buffer count in $signoff"
+else
+  read -r _ _ hold <<< "$line"
+  echo "pnr: $unit: $((cells - hold)) cells before hold repair, $hold hold buffers"
+fi
 
 # Routing
 line=$(grep -E '^nets signal [0-9]+ unrouted [0-9]+$' "$signoff")

@@ -50,6 +50,7 @@ set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
+set hold_buffers 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -62,8 +63,14 @@ foreach inst [$block getInsts] {
     incr cells
   }
   set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+
+  # Hold repair names its buffers holdN
+  if { [regexp {^hold[0-9]+$} [$inst getName]] } {
+    incr hold_buffers
+  }
 }
 set core [$block getCoreArea]
 set core_area [expr { double([$core dx]) * [$core dy] / $dbu / $dbu }]
 puts $signoff_file [format "cells %d macros %d area %.1f core %.1f" $cells $macros $area $core_area]
+puts $signoff_file "hold buffers $hold_buffers"
 close $signoff_file
