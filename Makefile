@@ -113,8 +113,6 @@ clean:
 PNR_DIR ?= $(BUILD)/pnr
 PNR_UNITS ?= cha_region_ctrl cha_sf_walk cha_regs cha_ingress cha_snoop_engine cha_snoop_filter \
   cha_data_buffer cha_response cha_mem_if cha_tracker
-# Units past 40,000 cells at the product size are laid out at the package's layout size
-PNR_LAYOUT_SIZE ?= cha_tracker
 GL_TEST ?= host_basic
 GL_DIR := $(BUILD)/gl
 
@@ -122,7 +120,6 @@ include $(REPO)/tools/layout.mk
 
 .PHONY: pnr pnr-unit equiv equiv-unit gl
 
-unit_options = $(if $(filter $(1),$(PNR_LAYOUT_SIZE)),-D CHA_LAYOUT_SIZE)
 unit_work = $(PNR_DIR)/$(UNIT)
 
 pnr: filelists
@@ -133,8 +130,8 @@ pnr: filelists
 # One unit from RTL to a checked layout
 pnr-unit: filelists
 	@rm -rf $(unit_work) && mkdir -p $(unit_work)/syn
-	@echo "pnr: $(UNIT): synthesis$(if $(call unit_options,$(UNIT)), at the layout size)"
-	@$(call UNIT_SYNTH_RUN,$(UNIT),$(RTL_LIST),$(unit_work)/syn/$(UNIT).v,$(unit_work)/syn/stages,$(unit_work)/syn/synth.log,$(call unit_options,$(UNIT)))
+	@echo "pnr: $(UNIT): synthesis"
+	@$(call UNIT_SYNTH_RUN,$(UNIT),$(RTL_LIST),$(unit_work)/syn/$(UNIT).v,$(unit_work)/syn/stages,$(unit_work)/syn/synth.log,)
 	@bash $(REPO)/tools/synth_report.sh $(unit_work)/syn/synth.log
 	@echo "pnr: $(UNIT): layout, log in $(unit_work)/flow.log"
 	@start=$$(date +%s); $(call LAYOUT_RUN,$(UNIT),$(unit_work),$(unit_work)/syn/$(UNIT).v,$(unit_work)/flow.log) \
@@ -144,7 +141,7 @@ pnr-unit: filelists
 
 # Equivalence of the routed netlist of one unit with its RTL
 equiv-unit: filelists
-	@$(call EQUIV_RUN,$(UNIT),$(unit_work)/equiv,$(RTL_LIST),$(unit_work)/results/asap7/$(UNIT)/base/6_final.v,$(unit_work)/syn/stages,$(call unit_options,$(UNIT)))
+	@$(call EQUIV_RUN,$(UNIT),$(unit_work)/equiv,$(RTL_LIST),$(unit_work)/results/asap7/$(UNIT)/base/6_final.v,$(unit_work)/syn/stages,)
 
 equiv: filelists
 	@failed=""; for unit in $(PNR_UNITS); do \
