@@ -24,6 +24,8 @@ module cha_ingress
     output logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle_o,
     output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
     output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
+    output logic              [  NUM_REGIONS-1:0]                   ing_reg_credit_drop_o,
+    output logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count_o,
     output logic                                                    ing_trk_req_valid_c2_o,
     output cha_ing_req_t                                            ing_trk_req_c2_o,
     input  logic                                                    trk_ing_req_ready_c2_i,
@@ -36,7 +38,8 @@ module cha_ingress
     input  cha_port_t         [ NUM_TRACKERS-1:0]                   trk_ing_dat_port_i,
     input  logic              [ NUM_TRACKERS-1:0]                   snp_ing_dat_expect_i,
     input  cha_port_t         [ NUM_TRACKERS-1:0]                   snp_ing_dat_port_i,
-    input  logic              [  NUM_GENERAL-1:0]                   trk_ing_alloc_i,
+    input  cha_trk_t                                                trk_ing_alloc_idx_c2_i,
+    input  logic              [ NUM_TRACKERS-1:0]                   trk_ing_no_requester_i,
     output logic              [ NUM_TRACKERS-1:0][    TXN_ID_W-1:0] ing_mem_txn_id_o,
     output logic              [ING_ERR_LANES-1:0]                   ing_err_valid_o,
     output cha_err_rec_t      [ING_ERR_LANES-1:0]                   ing_err_o
@@ -51,16 +54,17 @@ module cha_ingress
   cha_err_e     [   NUM_PORTS-1:0]               src_error;
   logic         [   NUM_PORTS-1:0]               src_pop;
   logic                                          host_push_ready;
-  // The bound checker reads the host FIFO count and the region push and overflow flags
+  // The bound checker reads the host FIFO count, the region pushes and the credits owed
   // verilator lint_off UNUSEDSIGNAL
   logic         [HOST_COUNT_W-1:0]               host_count;
   logic         [ NUM_REGIONS-1:0]               region_fifo_push;
-  logic         [ NUM_REGIONS-1:0]               region_fifo_overflow;
+  logic         [ NUM_REGIONS-1:0][CREDIT_W-1:0] region_return_owed;
   // verilator lint_on UNUSEDSIGNAL
 
   // Region ports
   logic         [ NUM_REGIONS-1:0]               region_req_stale_drop;
   logic         [ NUM_REGIONS-1:0]               region_req_isolated_drop;
+  logic         [ NUM_REGIONS-1:0]               region_req_credit_drop;
   logic         [ NUM_REGIONS-1:0][CREDIT_W-1:0] region_fifo_count;
   logic         [ NUM_REGIONS-1:0]               region_gate_open;
 
@@ -119,10 +123,6 @@ module cha_ingress
   // verilator lint_on UNUSEDSIGNAL
   logic                                          dat_valid_q;
   cha_dbuf_wr_t                                  dat_q;
-
-  // Requester transaction IDs
-  logic                                          handed_q;
-  logic         [    TXN_ID_W-1:0]               handed_txn_id_q;
 
   // Request check, applied to the head of each source
   function automatic logic line_in_window(cha_line_t line, cha_window_t window);
@@ -194,10 +194,13 @@ module cha_ingress
         .req_i              (port_req_i[region]),
         .req_stale_drop_o   (region_req_stale_drop[region]),
         .req_isolated_drop_o(region_req_isolated_drop[region]),
+        .req_credit_drop_o  (region_req_credit_drop[region]),
         .head_valid_o       (src_valid[region]),
         .head_o             (src_req[region]),
         .head_pop_i         (src_pop[region]),
         .credit_o           (region_credit_o[region]),
+        .credit_count_o     (ing_reg_credit_count_o[region]),
+        .return_owed_o      (region_return_owed[region]),
         .rsp_stale_drop_i   (rsp_stale_drop[region]),
         .rsp_isolated_drop_i(rsp_isolated_drop[region]),
         .dat_stale_drop_i   (dat_stale_drop[region]),
@@ -205,9 +208,10 @@ module cha_ingress
         .stale_drop_o       (ing_reg_stale_drop_o[region]),
         .isolated_drop_o    (ing_reg_isolated_drop_o[region]),
         .fifo_push_o        (region_fifo_push[region]),
-        .fifo_overflow_o    (region_fifo_overflow[region]),
         .fifo_count_o       (region_fifo_count[region])
     );
+
+    assign ing_reg_credit_drop_o[region] = region_req_credit_drop[region];
 
     assign src_error[region] = check_request(
         src_req[region].opcode,
@@ -462,9 +466,10 @@ module cha_ingress
 
     for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
       ing_err_valid_o[ING_LANE_REQ+region] = region_req_stale_drop[region]
-          || region_req_isolated_drop[region];
+          || region_req_isolated_drop[region] || region_req_credit_drop[region];
       ing_err_o[ING_LANE_REQ+region] = make_record(
-        region_req_stale_drop[region] ? ERR_STALE_EPOCH : ERR_ISOLATED,
+        region_req_stale_drop[region] ? ERR_STALE_EPOCH
+            : (region_req_isolated_drop[region] ? ERR_ISOLATED : ERR_NO_CREDIT),
         cha_port_t'(region),
         port_req_i[region].addr,
         port_req_i[region].txn_id
@@ -493,38 +498,23 @@ module cha_ingress
     end
   end
 
-  // Keep the transaction ID of the request in each general tracker
-  // The tracker does not show which entry it allocated, so the ID of a request handed over in one
-  // cycle is written to the general entry whose data buffer clear pulses in the next. A clear
-  // pulse without a handed-over request is a walk transaction, which has no requester.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      handed_q <= 1'b0;
-    end else begin
-      handed_q <= req_valid_c2_q && trk_ing_req_ready_c2_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_valid_c2_q && trk_ing_req_ready_c2_i) handed_txn_id_q <= req_c2_q.txn_id;
-  end
-
+  // Keep the transaction ID of the request in each tracker entry, written in the handover
+  // cycle at the entry the tracker reports. Walk and victim entries have no requester.
   for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_txn_id
-    if (trk < NUM_GENERAL) begin : g_general
-      logic [TXN_ID_W-1:0] txn_id_q;
+    logic [TXN_ID_W-1:0] txn_id_q;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          txn_id_q <= '0;
-        end else if (trk_ing_alloc_i[trk]) begin
-          txn_id_q <= handed_q ? handed_txn_id_q : '0;
-        end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        txn_id_q <= '0;
+      end else if (req_valid_c2_q && trk_ing_req_ready_c2_i &&
+                   (trk_ing_alloc_idx_c2_i == cha_trk_t'(trk))) begin
+        txn_id_q <= req_c2_q.txn_id;
+      end else if (trk_ing_no_requester_i[trk]) begin
+        txn_id_q <= '0;
       end
-
-      assign ing_mem_txn_id_o[trk] = txn_id_q;
-    end else begin : g_victim
-      assign ing_mem_txn_id_o[trk] = '0;
     end
+
+    assign ing_mem_txn_id_o[trk] = txn_id_q;
   end
 
 endmodule

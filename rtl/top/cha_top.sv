@@ -157,6 +157,8 @@ module cha_top
   logic [NUM_REGIONS-1:0] ing_rcm_idle;
   logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
   logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
+  logic [NUM_REGIONS-1:0]                   ing_reg_credit_drop;
+  logic [NUM_REGIONS-1:0][    CREDIT_W-1:0] ing_reg_credit_count;
   logic [NUM_TRACKERS-1:0][TXN_ID_W-1:0]    ing_mem_txn_id;
   logic         [ING_ERR_LANES-1:0] ing_err_valid;
   cha_err_rec_t [ING_ERR_LANES-1:0] ing_err;
@@ -165,6 +167,8 @@ module cha_top
   logic [NUM_TRACKERS-1:0]              trk_ing_dat_expect;
   cha_port_t [NUM_TRACKERS-1:0]         trk_ing_dat_port;
   logic [NUM_TRACKERS-1:0]              trk_dbuf_clear;
+  cha_trk_t                             trk_ing_alloc_idx_c2;
+  logic [NUM_TRACKERS-1:0]              trk_ing_no_requester;
   logic [NUM_TRACKERS-1:0]              trk_dbuf_poison;
   logic              trk_sf_lkp_valid_c3;
   cha_lookup_t       trk_sf_lkp_c3;
@@ -280,6 +284,8 @@ module cha_top
     .ing_rcm_idle_o          (ing_rcm_idle),
     .ing_reg_stale_drop_o    (ing_reg_stale_drop),
     .ing_reg_isolated_drop_o (ing_reg_isolated_drop),
+    .ing_reg_credit_drop_o   (ing_reg_credit_drop),
+    .ing_reg_credit_count_o  (ing_reg_credit_count),
     .ing_trk_req_valid_c2_o  (ing_trk_req_valid_c2),
     .ing_trk_req_c2_o        (ing_trk_req_c2),
     .trk_ing_req_ready_c2_i  (trk_ing_req_ready_c2),
@@ -292,7 +298,8 @@ module cha_top
     .trk_ing_dat_port_i      (trk_ing_dat_port),
     .snp_ing_dat_expect_i    (snp_ing_dat_expect),
     .snp_ing_dat_port_i      (snp_ing_dat_port),
-    .trk_ing_alloc_i         (trk_dbuf_clear[NUM_GENERAL-1:0]),
+    .trk_ing_alloc_idx_c2_i  (trk_ing_alloc_idx_c2),
+    .trk_ing_no_requester_i  (trk_ing_no_requester),
     .ing_mem_txn_id_o        (ing_mem_txn_id),
     .ing_err_valid_o         (ing_err_valid),
     .ing_err_o               (ing_err)
@@ -304,6 +311,8 @@ module cha_top
     .ing_trk_req_valid_c2_i   (ing_trk_req_valid_c2),
     .ing_trk_req_c2_i         (ing_trk_req_c2),
     .trk_ing_req_ready_c2_o   (trk_ing_req_ready_c2),
+    .trk_ing_alloc_idx_c2_o   (trk_ing_alloc_idx_c2),
+    .trk_ing_no_requester_o   (trk_ing_no_requester),
     .ing_trk_rsp_valid_q_i    (ing_rsp_valid_q),
     .ing_trk_rsp_q_i          (ing_rsp_q),
     .trk_ing_dat_expect_o     (trk_ing_dat_expect),
@@ -603,6 +612,8 @@ module cha_top
     .reg_walk_limit_o        (reg_walk_limit),
     .ing_reg_stale_drop_i    (ing_reg_stale_drop),
     .ing_reg_isolated_drop_i (ing_reg_isolated_drop),
+    .ing_reg_credit_drop_i   (ing_reg_credit_drop),
+    .ing_reg_credit_count_i  (ing_reg_credit_count),
     .mem_reg_error_i         (mem_reg_error),
     .err_valid_i             (err_valid),
     .err_rec_i               (err_rec)
