@@ -162,7 +162,8 @@ gl: synth
 	  echo $(REPO)/dv/gl/cha_gl_regfile.sv; echo $(REPO)/dv/gl/fakeregfile_64x64.sv; \
 	  echo $(REPO)/dv/gl/fakeregfile_128x64.sv; \
 	  sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f; \
-	  echo $(REPO)/dv/sva/cha_top_checker.sv; echo $(REPO)/dv/gl/cha_gl_reset_check.sv; } > $(GL_DIR)/gl.f
+	  echo $(REPO)/dv/sva/cha_top_checker.sv; echo $(REPO)/dv/gl/cha_gl_reset_check.sv; \
+	  echo $(REPO)/dv/gl/cha_gl_tracker_scope.sv; } > $(GL_DIR)/gl.f
 	@echo "gl: $(GL_TEST) seed $(SEED) on the synthesized netlist, log in $(GL_DIR)/$(GL_TEST)_$(SEED)/sim.log"
 	@cd $(GL_DIR)/$(GL_TEST)_$(SEED) && $(call GL_SIM_RUN,$(GL_DIR)/gl.f,$(SEED),$(GL_TEST)) > sim.log 2>&1; \
 	  status=$$?; grep -E "^gl:|^TEST " sim.log; \
