@@ -215,12 +215,6 @@ transactions together hold at most ``REQUEST_LIMIT`` entries, and the other
      - 48
      - 16
      - 64
-   * - layout (``CHA_LAYOUT_SIZE``)
-     - 32
-     - 12
-     - 24
-     - 8
-     - 32
    * - formal (``CHA_FORMAL_SIZE``)
      - 4
      - 1
@@ -231,8 +225,7 @@ transactions together hold at most ``REQUEST_LIMIT`` entries, and the other
 The product limit equals ``MEM_READS``, so every request can have its memory
 read in flight at once. A reserve as large as the victim buffer would leave
 requests 40 entries. Walk transactions count against the limit, because the
-walk alone may hold 16 entries and would otherwise take the whole reserve. The
-layout size keeps the product's ratio. At the formal size the reserve covers the
+walk alone may hold 16 entries and would otherwise take the whole reserve. At the formal size the reserve covers the
 one slot, so a victim never waits for an entry.
 
 Allocation

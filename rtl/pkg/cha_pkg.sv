@@ -16,20 +16,6 @@ package cha_pkg;
   localparam int unsigned WB_ISSUED = 2;
   localparam int unsigned WALK_MAX = 1;
   localparam int unsigned ALLOC_FIFO_DEPTH = 4;
-`elsif CHA_LAYOUT_SIZE
-  // Half the trackers and victims, which keeps the tracker unit under 40,000 cells for layout
-  localparam int unsigned NUM_REGIONS = 4;
-  localparam int unsigned NUM_TRACKERS = 32;
-  localparam int unsigned NUM_VICTIMS = 12;
-  localparam int unsigned VICTIM_RESERVE = 8;
-  localparam int unsigned SF_SETS = 512;
-  localparam int unsigned SF_WAYS = 16;
-  localparam int unsigned REGION_CREDITS = 8;
-  localparam int unsigned MEM_READS = 20;
-  localparam int unsigned WB_LINES = 16;
-  localparam int unsigned WB_ISSUED = 32;
-  localparam int unsigned WALK_MAX = 16;
-  localparam int unsigned ALLOC_FIFO_DEPTH = 32;
 `else
   localparam int unsigned NUM_REGIONS = 4;
   localparam int unsigned NUM_TRACKERS = 64;
