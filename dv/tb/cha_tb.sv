@@ -764,6 +764,7 @@ module cha_tb;
       "reload_stale_response": test_reload_stale_response();
       "fail_before_data": test_fail_before_data();
       "fail_after_error_data": test_fail_after_error_data();
+      "fail_with_error_queued": test_fail_with_error_queued();
       "poison_partial_write": test_poison_partial_write();
       "drain": test_drain(1);
       "drain_clean": test_drain(0);

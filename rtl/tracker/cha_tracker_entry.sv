@@ -4,61 +4,61 @@ module cha_tracker_entry
   import cha_pkg::*;
   import cha_tracker_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Start of a request, walk or victim transaction
-  input logic        insert_i,
-  input logic        insert_error_i,
-  input logic        insert_walk_i,
-  input logic        insert_wait_i,
-  input logic        insert_lookup_i,
-  input logic        insert_lookup_busy_i,
-  input cha_opcode_e insert_opcode_i,
-  input logic        read_own_i,
-  input logic        append_i,
-  input cha_trk_t    append_next_i,
-  input logic        victim_alloc_i,
-  input logic        victim_snoop_i,
-  input cha_port_t   victim_port_i,
-  input cha_victim_t victim_slot_i,
+    // Start of a request, walk or victim transaction
+    input logic        insert_i,
+    input logic        insert_error_i,
+    input logic        insert_walk_i,
+    input logic        insert_wait_i,
+    input logic        insert_lookup_i,
+    input logic        insert_lookup_busy_i,
+    input cha_opcode_e insert_opcode_i,
+    input logic        read_own_i,
+    input logic        append_i,
+    input cha_trk_t    append_next_i,
+    input logic        victim_alloc_i,
+    input logic        victim_snoop_i,
+    input cha_port_t   victim_port_i,
+    input cha_victim_t victim_slot_i,
 
-  // Victim search and wait
-  input logic     search_done_i,
-  input logic     search_found_i,
-  input cha_trk_t search_idx_i,
-  input logic     victim_release_i,
+    // Victim search and wait
+    input logic     search_done_i,
+    input logic     search_found_i,
+    input cha_trk_t search_idx_i,
+    input logic     victim_release_i,
 
-  // Lookup and decision
-  input logic          lookup_load_i,
-  input logic          list_wake_i,
-  input logic          wake_i,
-  input logic          free_valid_i,
-  input cha_victim_t   free_slot_i,
-  input logic          decision_i,
-  input cha_decision_t decision_rec_i,
-  input logic          read_inject_taken_i,
+    // Lookup and decision
+    input logic          lookup_load_i,
+    input logic          list_wake_i,
+    input logic          wake_i,
+    input logic          free_valid_i,
+    input cha_victim_t   free_slot_i,
+    input logic          decision_i,
+    input cha_decision_t decision_rec_i,
+    input logic          read_inject_taken_i,
 
-  // Actions
-  input  logic                        snoop_take_i,
-  input  logic                        snoop_done_i,
-  input  logic                        snoop_dirty_i,
-  input  logic                        snoop_lost_i,
-  input  logic                        read_load_i,
-  input  logic                        read_done_i,
-  input  logic                        response_take_i,
-  input  cha_rsp_kind_e               response_kind_i,
-  input  logic                        data_sent_i,
-  input  logic                        beat_i,
-  input  logic           [BEAT_W-1:0] beat_num_i,
-  input  logic                        write_load_i,
-  input  logic                        write_done_i,
-  input  logic                        ack_i,
-  input  logic                        requester_failed_i,
-  input  logic                        requester_grace_over_i,
-  input  logic                        snoop_target_failed_i,
-  input  logic                        end_i,
-  output cha_trk_entry_t              entry_o
+    // Actions
+    input  logic                        snoop_take_i,
+    input  logic                        snoop_done_i,
+    input  logic                        snoop_dirty_i,
+    input  logic                        snoop_lost_i,
+    input  logic                        read_load_i,
+    input  logic                        read_done_i,
+    input  logic                        response_take_i,
+    input  cha_rsp_kind_e               response_kind_i,
+    input  logic                        data_sent_i,
+    input  logic                        beat_i,
+    input  logic           [BEAT_W-1:0] beat_num_i,
+    input  logic                        write_load_i,
+    input  logic                        write_done_i,
+    input  logic                        ack_i,
+    input  logic                        requester_failed_i,
+    input  logic                        requester_grace_over_i,
+    input  logic                        snoop_target_failed_i,
+    input  logic                        end_i,
+    output cha_trk_entry_t              entry_o
 );
 
   localparam logic [BEATS-1:0] ALL_BEATS = '1;
@@ -279,7 +279,8 @@ module cha_tracker_entry
     // Failed requester region. Answers not yet sent to it are dropped: a write
     // whose data request is unsent is cancelled and copies only collected snoop
     // data, and a read-own whose data never left clears the region's ownership
-    // with an evict lookup.
+    // with an evict lookup. An error answer never granted the line, so it only
+    // stops waiting.
     if (entry_q.valid && !entry_q.victim && !entry_q.walk && requester_failed_i) begin
       entry_d.orphan = 1'b1;
     end
@@ -287,7 +288,7 @@ module cha_tracker_entry
       if (entry_d.datareq_pend) begin
         entry_d.write_pend = entry_d.dirty;
       end
-      if (read_own_i && entry_d.data_pend) begin
+      if (read_own_i && !entry_q.error && entry_d.data_pend) begin
         entry_d.evict_pend = 1'b1;
       end
       if (entry_d.datareq_pend || entry_d.data_pend || entry_d.comp_pend) begin
@@ -308,7 +309,7 @@ module cha_tracker_entry
       if (entry_d.data_wait) begin
         entry_d.poison = 1'b1;
       end
-      if (read_own_i && entry_d.ack_wait) begin
+      if (read_own_i && !entry_q.error && entry_d.ack_wait) begin
         if (entry_d.data_sent) begin
           entry_d.poison = 1'b1;
           entry_d.write_pend = 1'b1;

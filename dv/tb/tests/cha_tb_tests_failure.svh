@@ -368,3 +368,50 @@
     u_apb.write(12'h024, 32'h0);
     flush_and_compare();
   endtask
+
+  // An error answer to a read-own that is still waiting for room at the region's port when the
+  // region fails must end without touching the line, so the scrub can finish
+  task automatic test_fail_with_error_queued();
+    cha_line_t lines[$];
+    logic [ADDR_W-1:0] wrong;
+    longint unsigned failed_at;
+    int unsigned waited;
+    bit seen;
+    start();
+    quiet_knobs();
+    enable_region(1);
+    for (int i = 0; i < REGION_CREDITS - 1; i++) lines.push_back(fresh_line());
+    wrong = addr_of(fresh_line()) ^ (ADDR_W'(1) << OFFSET_W);
+    u_apb.write(12'h010, 32'd300);
+    u_apb.write(12'h024, 32'h1 << 5);
+
+    note("region 1 holds its data ready low and fills its response queues with read-owns");
+    region[1].dat_ready_pct = 0;
+    foreach (lines[i]) region_do(1, OP_READ_OWN, lines[i]);
+    tick(200);
+
+    note("a read-own with wrong instance bits gets an error answer that waits behind them");
+    region[1].issue_raw(OP_READ_OWN, wrong);
+    tick(50);
+
+    note("the data timeout fails region 1");
+    watch_failure(1, 5000, failed_at);
+    region[1].reset();
+    region[1].dat_ready_pct = 100;
+    u_apb.write(12'h020, 32'h1 << 5);
+    wait_idle("the failure of region 1", 20000);
+
+    note("the scrub of region 1 finishes, so no tracker entry is left waiting on it");
+    wait_irq(32'h1 << 9, 40000, "the scrub of region 1", seen);
+
+    note("region 1 is enabled again and reads one of its lost lines");
+    enable_region(1);
+    region_do(1, OP_READ_OWN, lines[0]);
+    waited = 0;
+    while (!region[1].idle() && waited < 2000 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    if (!region[1].idle()) fail("region 1's read-own after the re-enable was not answered");
+    flush_and_compare();
+  endtask
