@@ -794,14 +794,24 @@ memory interface 4, data buffer 4 and region control 4, with 15 rows in control
 logic and 15 in data paths.
 
 A fault that survives its test is recorded in ``dv/mutants/survivors.tsv`` with
-its outcome. ``dv/mutants/prove.sh`` runs the equivalence proofs, one ``eqy``
-file a fault in ``dv/mutants/proofs/``, each on a copy of ``rtl/`` with the fault
-planted. A proof leaves the changed register or net unmatched, so that it is
-carried inside the proof with the logic that reads it, and it passes only if
-every output and every other register of the unit matches. A proof of a reset
-value therefore shows that the register is written before anything reads it.
-The proofs are not part of continuous integration, because each takes 10 to 21
-minutes on the shared machine. The ``M19`` proof file was also run once against a
+its outcome. ``dv/mutants/prove.sh`` runs the proof files of a fault in
+``dv/mutants/proofs/``, each on a copy of ``rtl/`` with the fault planted. An
+``eqy`` file proves the unit with the fault equal to the unit without it. It
+leaves the changed register or net unmatched, so that it is carried inside the
+proof with the logic that reads it, and it passes only if every output and every
+other register of the unit matches. A proof of a reset value therefore shows that
+the register is written before anything reads it.
+
+A fault that is harmless only because of what a neighbouring unit guarantees is
+proved with SymbiYosys files instead. The first runs the unit that reads the
+changed signal twice, once with the original line and once with the faulty one,
+with the guarantee as an assumption, and every output must match. The second
+proves the guarantee itself over the neighbouring units. Each file also has a
+task without its assumption, which is expected to fail and shows that the
+assumption is what the proof rests on.
+
+The proofs are not part of continuous integration, because an ``eqy`` proof
+takes 10 to 21 minutes on the shared machine. The ``M19`` proof file was also run once against a
 change that does alter behaviour (the timer's recall flag loaded with 1 at every
 restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
 
@@ -814,8 +824,14 @@ restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
      - Evidence
    * - M04
      - survives
-     - The idle term it breaks is covered by the tracker's busy vector, but that
-       takes an invariant across two units, and no proof has been run.
+     - ``M04_region_ctrl.sby`` proves region control unchanged by the fault at
+       the product size, given that the tracker's busy bit covers every recall
+       queued or outstanding. ``M04_guarantee.sby`` proves that guarantee at the
+       formal size only for requesters that answer a recall after taking it. A
+       region that answers a recall still queued at its port breaks it, because
+       the snoop engine takes that answer instead of dropping it as the interface
+       specification requires, so a test that reaches the difference fails on the
+       design too.
    * - M06
      - waived
      - Changes which writer wins a data buffer bank conflict, which is not
@@ -841,3 +857,6 @@ restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
      - proved
      - ``M25.eqy``, snoop filter at the product size, with the filter RAM as a
        black box
+   * - M34
+     - proved
+     - ``M34.eqy``, snoop engine at the product size
