@@ -46,7 +46,7 @@ open by cycle 520. A requester may present a transfer at any time, including
 during reset, and it waits for ``ready`` as usual.
 
 The APB4 port works from cycle 1. Every region leaves reset isolated with epoch
-0, so it has no credits until software enables it. An enable written during the
+0 and a credit count of 0, so it has no credits until software enables it. An enable written during the
 filter clear takes effect at once, but its credit pulses wait for the end of the
 clear.
 
@@ -782,8 +782,8 @@ a snoop or an outbound channel, so inbound answers and data always drain.
 Region credits
 ~~~~~~~~~~~~~~
 
-A region sends a request only while it holds a credit, and the home takes every
-such request into the region's ingress FIFO (``REGION_CREDITS`` entries). The
+A region sends a request only while it holds a credit, and the home takes such
+a request into the region's ingress FIFO (``REGION_CREDITS`` entries). The
 region's credit count follows these rules:
 
 * It is zero after reset.
@@ -798,9 +798,62 @@ the cycle in which the new epoch first appears, so no pulse of the new epoch is
 lost to the reset of the count. While the region is active, the home sends one
 further pulse for every request that leaves the FIFO, at the earliest in the
 cycle after the request arrived. The home sends no pulse while the region is
-quiescing, isolated or failed. A region that follows these rules never holds
-more than ``REGION_CREDITS`` credits and never overflows its FIFO. A request sent
-without a credit while the FIFO is full is lost without trace.
+quiescing, isolated or failed, and pulses still owed when the region leaves the
+active state are never sent. A region that follows these rules never holds more
+than ``REGION_CREDITS`` credits.
+
+The home keeps its own count of the credits each region holds, which software
+reads in the region's ``CREDIT_COUNT`` register. A request that passes the gate
+and epoch checks (see Checks at the port) enters the FIFO only if this count is
+above zero and the FIFO has room. Otherwise it is dropped, counted in
+``DROP_CREDIT``, logged as ``ERR_NO_CREDIT`` and never answered. The home's count
+changes as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Home's count
+   * - Reset
+     - 0
+   * - The cycle in which ``region_epoch_o[r]`` takes a new value (an enable)
+     - ``REGION_CREDITS``, whatever it was before
+   * - A request that passes the gate, epoch and credit checks and enters the FIFO
+     - down by one
+   * - A request dropped at the gate, for a stale epoch or for want of a credit
+     - unchanged
+   * - A credit pulse for a request that left the FIFO
+     - up by one
+   * - One of the ``REGION_CREDITS`` pulses sent after an enable
+     - unchanged, because the count was loaded full
+   * - The quiesce command, and the whole quiesce
+     - unchanged, apart from the requests that enter the FIFO
+   * - Isolation at the end of a quiesce
+     - unchanged, and kept while isolated
+   * - The cycle in which the region fails, and every cycle while it is failed
+     - 0
+
+Every change takes effect at the end of the cycle of its event, except the load
+at an enable and the zero at a failure, which already hold in the cycle of the
+event. A request that arrives in cycle ``t`` is checked against the count as it
+stands in cycle ``t``, before the changes of that cycle are applied. A credit
+pulse sent in cycle ``t`` therefore does not pay for a request that arrives in
+cycle ``t``, so with the count at zero that request is dropped and the count is 1
+from cycle ``t + 1``.
+
+The home's count is never below the count of a region that follows the rules,
+so such a region never has a request dropped for want of a credit. It is above
+the region's own count only while pulses sent after an enable are still owed,
+or after a quiesce that began before all of them were sent. The count, the
+FIFO's entries and the pulses owed for requests that left the FIFO together
+never exceed ``REGION_CREDITS``. A request that finds the count above zero
+therefore always finds room in the FIFO, and a request dropped because the FIFO
+is full also finds the count at zero.
+
+A quiescing region can use only the credits that the home counted at the quiesce
+command, because no pulse is sent and no count is added while it quiesces. So at
+most ``REGION_CREDITS`` requests of the region enter the home after the command.
 
 Epoch
 ~~~~~
@@ -906,7 +959,9 @@ the arbiter takes first, both outcomes are listed and either is correct.
    * - Victim buffer full
      - See the victim bound below. No request is refused, and none waits longer than the bound.
    * - Ingress full
-     - When no tracker is free, the arbiter takes no request. The host port holds ``host_req_ready_o`` low and region requests wait in their FIFOs, whose credits are not returned until they leave. No request is lost or reordered within its port. Answers, snoop answers and data keep flowing, so trackers always free up.
+     - When requests and walk transactions hold ``REQUEST_LIMIT`` (48) tracker entries, or the only free entry goes to a waiting victim, the arbiter takes no request. The host port holds ``host_req_ready_o`` low and region requests wait in their FIFOs, whose credits are not returned until they leave. No request is lost or reordered within its port. Answers, snoop answers and data keep flowing, so trackers always free up.
+   * - Region request and credit return in one cycle
+     - The request is checked against the home's credit count before the pulse of that cycle is added. With the count at zero the request is dropped as ``ERR_NO_CREDIT``, and the pulse still adds one from the next cycle.
    * - Writeback buffer full
      - A transaction that must write memory waits for a buffer entry before it ends, and the line stays locked, so later requests to it wait too. Reads of other lines are not held up. The completion of a writeback, which is its data request, does not wait for the buffer.
    * - Read after write
@@ -921,33 +976,101 @@ The snoop filter and its victim buffer together hold every line the host or a
 region holds. An allocation in a full set moves the set's pseudo-LRU entry into
 one of the ``NUM_VICTIMS`` (24) victim slots, and the home recalls or snoops that
 line. A victim slot is held from the decision that fills it until the victim's
-recall or snoop has finished, which first needs the transaction already decided
-on that line (at most one) to end. This time is the slot hold time.
+recall or snoop has finished. This time is the slot hold time.
+
+A victim runs on one of the ``NUM_TRACKERS`` (64) tracker entries, which requests,
+walk transactions and victims share. Requests and walk transactions together
+hold at most ``REQUEST_LIMIT`` (48) entries, so the other ``VICTIM_RESERVE`` (16)
+are free or hold victims. 48 is the number of memory reads in flight, and a
+reserve for every slot would leave requests only 40 entries. A victim that is
+made while no entry is free waits in a victim-start queue, which receives every
+freed entry before new requests and walk transactions do. The slot hold time
+therefore has two parts:
+
+* The start wait, from the decision that fills the slot to the start of the
+  victim on an entry. A victim joins the queue only when every entry is taken,
+  so at least 16 victims are running and at most 8 are queued. Each running
+  victim hands its entry to the queue head one cycle after it frees its slot, so
+  the start wait is at most one run time plus one cycle.
+* The run time, from the start to the free of the slot. The victim first waits
+  for the transaction already decided on its line (at most one) to end, then
+  recalls or snoops the line and writes dirty data to memory.
 
 When every slot is taken, an allocating request joins an allocation FIFO. A
 freed slot goes to the FIFO's head, and while the FIFO is not empty every other
 allocation joins its tail, so no allocation starves. A request at FIFO position
 ``p`` (the head is 1) gets a slot within ``ceil(p / NUM_VICTIMS)`` slot hold
-times. Only general trackers allocate, so ``p`` is at most
-``NUM_TRACKERS - NUM_VICTIMS`` (40) and the FIFO wait is at most 2 slot hold
-times. A request whose own line is a victim first waits for that victim, which
-takes at most one slot hold time, and may then have to join the FIFO. The wait
-caused by victims is therefore at most 3 slot hold times for any request.
+times. Only requests allocate filter entries, so ``p`` is at most
+``REQUEST_LIMIT`` (48) and the FIFO wait is at most 2 slot hold times. A
+request whose own line is a victim first waits for that victim, which takes at
+most one slot hold time, and may then have to join the FIFO. The wait caused by
+victims is therefore at most 3 slot hold times for any request.
 
-The slot hold time is at most 512 cycles, provided the requesters and memory
-behave as in the overflow test: the memory model answers reads after 60 cycles
-and accepts one AR, one AW and one W beat per cycle, every requester answers a
+The allocation FIFO has ``ALLOC_FIFO_DEPTH`` (64) entries, which holds every
+request that can wait for a slot while no region fails. A request of a region
+that fails is cancelled in place, and its entry leaves the FIFO only when it
+reaches the head, one per cycle, while its tracker entry is reused at once. With
+a live request at the head, up to 47 cancelled entries and up to 48 new requests
+can then be queued, and after a second failure more. No depth covers every
+sequence of failures, so a request that finds the FIFO full is sent back with
+no action and looks up again. The victim bound below does not apply while
+cancelled entries are queued, because a region that fails has broken its
+conditions.
+
+The run time is bounded when the requesters and memory behave as in the
+overflow test: the memory model answers reads and writes after 60 cycles and
+accepts one AR, one AW and one W beat per cycle, every requester answers a
 snoop or recall within 16 cycles and acknowledges data within 16 cycles, and no
-requester holds a ready low for more than 4 cycles at a time. The wait caused
-by victims is then at most 1,536 cycles for any request.
+requester holds a ready low for more than 4 cycles at a time, so that a port
+takes at least one transfer in every 5 cycles. The terms of the run time are:
 
-The overflow test measures both figures inside ``cha_top`` from the signals
-between the tracker and the snoop filter. The slot hold time of a slot runs from
-the cycle ``sf_trk_vic_valid_c6`` names it to the cycle ``trk_sf_vic_free_valid_q``
-frees it. A request's wait caused by victims runs from each decision for its
-tracker with ``park`` or ``alloc_wait`` set to that tracker's next decision, and
-the waits of one request are added up. The test reports the largest of each and
-fails if either exceeds the figures above.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15 25
+
+   * - Step of a victim's run
+     - Cycles
+     - Reason
+   * - The decided transaction's memory read, behind 47 others on R
+     - 156
+     - 60 + 2 x 48 beats
+   * - The same read held for a write of its line (16 buffered lines on W, then B)
+     - 92
+     - 2 x 16 + 60
+   * - Its answer behind 47 others on the requester's port
+     - 480
+     - 48 x 2 beats x 5
+   * - The requester's acknowledge
+     - 16
+     -
+   * - The victim's snoop or recall behind 23 others on the port, its answer and data
+     - 140
+     - 24 x 5 + 16 + 4
+   * - The copy to the writeback buffer behind 16 buffered lines
+     - 34
+     - 2 x 16 + 2
+   * - The end, granted once a cycle among 24 victims, and the free
+     - 25
+     -
+   * - Total
+     - 943
+     -
+
+The run time is stated as at most 1,000 cycles, which leaves the remaining
+cycles for the registered hand-offs between these steps. The slot hold time is
+then at most 2,001 cycles (a start wait of at most 1,001 and a run of at most
+1,000) and the wait caused by victims at most 6,003 cycles for any request.
+
+The figures are timed inside ``cha_top`` on the signals between the tracker and
+the snoop filter. The slot hold time of a slot runs from the cycle
+``sf_trk_vic_valid_c6`` names it to the cycle ``trk_sf_vic_free_valid_q`` frees
+it. A request's wait caused by victims runs from each decision for its tracker
+entry with ``park`` or ``alloc_wait`` set, or that sends it back with no action,
+to that entry's next decision, and the waits of one request, from the
+allocation of its entry to its end, are added up. A bound checker times the start wait, the run time, the slot hold time and
+the wait caused by victims in every top-level test and reports the largest of
+each at the end. In the overflow tests, which keep to the conditions above, it
+fails the test if any of them exceeds its figure.
 
 Errors
 ------
@@ -976,21 +1099,28 @@ only.
      - ``ERR_STALE_EPOCH``
      - nothing; the message is dropped and ``DROP_STALE`` counts it
    * - 3
+     - region request while the home counts no credit for the region, or while the region's FIFO is full
+     - ``ERR_NO_CREDIT``
+     - nothing; the request is dropped and ``DROP_CREDIT`` counts it
+   * - 4
      - ``addr[7:6]`` differs from ``instance_id_i``
      - ``ERR_INSTANCE``
      - error answer
-   * - 4
+   * - 5
      - opcode not legal for the port
      - ``ERR_OPCODE``
      - error answer
-   * - 5
+   * - 6
      - region request whose line is in no enabled window
      - ``ERR_WINDOW``
      - error answer
 
-A dropped region response or data beat is taken (its ready is high as usual),
-so a region that keeps sending while isolated does not stall. A dropped request
-returns no credit.
+The first three checks are made in the cycle the request arrives, and a
+request that fails one of them never enters the FIFO. The others are made when
+the request leaves the FIFO or the host port register. A dropped region response
+or data beat is taken (its ready is high as usual), so a region that keeps
+sending while isolated does not stall. A dropped request returns no credit and
+does not change the home's credit count.
 
 The error answer depends only on the opcode. For ``OP_READ_SHARED``,
 ``OP_READ_UNIQUE``, ``OP_READ_OWN`` and every opcode without a name (``OP_NONE``
@@ -1053,7 +1183,10 @@ a write into a buffered line, and therefore memory) applies one rule to each
 poisoned clears the bit only if it writes all eight bytes of the word, and
 otherwise leaves it as it was. Memory data fills only bytes that no requester,
 snoop or recall data has written, and brings its RPOISON bit into every word it
-fills. A testbench memory model must keep poison per word with the same rule,
+fills. This holds also when memory data and requester, snoop or recall data for
+one line and beat reach the home in the same cycle (for example a recall
+answered with the same latency as the memory read): the line ends as if the
+other data had arrived first. A testbench memory model must keep poison per word with the same rule,
 applied with WSTRB and WPOISON.
 
 Data from a requester may be poisoned. It is kept and passed on under the same
@@ -1080,7 +1213,8 @@ happens:
   cycle or later is dropped, counted in ``DROP_ISOLATED`` and logged as
   ``ERR_ISOLATED``.
 * Every message queued for the region, including recalls, is discarded, and its
-  outputs go idle within 2 cycles (all ``valid`` low, no credit pulses).
+  outputs go idle within 2 cycles (all ``valid`` low, no credit pulses). The
+  home's credit count of the region is 0.
 * The region's requests that have not yet been decided are cancelled and get no
   answer.
 * Every transaction waiting on the region is resolved as listed below, so other
@@ -1181,7 +1315,7 @@ ignored without an error.
      - Effect
    * - enable (bit 1)
      - isolated, or failed with its scrub done
-     - The home latches the region's window registers, sets ``region_epoch_o`` to the next epoch modulo 4, moves to active and sends ``REGION_CREDITS`` credit pulses.
+     - The home latches the region's window registers, sets ``region_epoch_o`` to the next epoch modulo 4, loads its credit count with ``REGION_CREDITS``, moves to active and sends ``REGION_CREDITS`` credit pulses.
    * - quiesce (bit 0)
      - active
      - The home moves to quiescing and stops returning credits from the next cycle.
@@ -1197,6 +1331,7 @@ Quiesce
 
 After the quiesce command, the home keeps taking the requests that the region
 sends with credits it still holds (at most ``REGION_CREDITS``) and answers them.
+Requests beyond the home's credit count are dropped as at any other time.
 Once none of the region's requests is left in the home, it walks all 512 filter
 sets once and recalls every line the region owns. The region must keep answering
 recalls, acknowledging data and accepting completions until it is isolated.
@@ -1415,6 +1550,16 @@ regions that do not exist are unmapped.
      - RO
      - 0
      - [31:0] requests, responses and data beats dropped while isolated or failed, saturating
+   * - +0x38
+     - ``DROP_CREDIT``
+     - RO
+     - 0
+     - [31:0] requests dropped because the region held no credit or its FIFO was full, saturating
+   * - +0x3C
+     - ``CREDIT_COUNT``
+     - RO
+     - 0
+     - [3:0] credits the home counts the region as holding
 
 Interrupt
 ~~~~~~~~~
@@ -1474,7 +1619,7 @@ that order are stored and the rest are counted as lost.
      - ``ERR_WINDOW``, ``ERR_INSTANCE`` and ``ERR_OPCODE`` of the request that wins the ingress arbitration
    * - 2
      - region request, one lane per region, region 0 first
-     - ``ERR_STALE_EPOCH`` and ``ERR_ISOLATED`` of a region request
+     - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED`` and ``ERR_NO_CREDIT`` of a region request
    * - 3
      - port response, one lane per port, port 0 first and the host last
      - ``ERR_STALE_EPOCH`` and ``ERR_ISOLATED`` of a region response, and ``ERR_UNEXP_RSP`` of a response whose ``trk_id`` is 64 or more
@@ -1519,7 +1664,7 @@ order, apart from the lane order of records that arrive in one cycle.
      - request's port
      - request ``addr`` as sent
      - request's ``txn_id``
-   * - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED``
+   * - ``ERR_STALE_EPOCH``, ``ERR_ISOLATED``, ``ERR_NO_CREDIT``
      - region request
      - region's port
      - request ``addr`` as sent
@@ -1580,7 +1725,8 @@ The drop counters count messages, not records, and go on counting while the log
 is full. ``DROP_STALE`` and ``DROP_ISOLATED`` of a region count every request,
 response and data beat of that region dropped for the reason named, one per
 message, even when the region sends on all three channels in one cycle.
-``DROP_UNEXPECTED`` counts every response and data beat logged as
+``DROP_CREDIT`` of a region counts every request of that region logged as
+``ERR_NO_CREDIT``. ``DROP_UNEXPECTED`` counts every response and data beat logged as
 ``ERR_UNEXP_RSP`` or ``ERR_UNEXP_DATA``. Each counter saturates at 0xFFFFFFFF.
 
 Requester obligations
@@ -1617,7 +1763,9 @@ present, and the next snoop is answered with ``RSP_SNP_ACK``.
 A region in addition:
 
 * Sends a request only while it holds a credit, counts credits as described in
-  Flow control, and sets its count to zero whenever ``region_epoch_o`` changes.
+  Region credits, and sets its count to zero whenever ``region_epoch_o`` changes.
+  A request sent without a credit is dropped and logged and gets no answer,
+  and the home and the other requesters go on unaffected.
 * Sends its current epoch in every request, response and data beat.
 * Sends ``OP_READ_OWN`` only for a line it holds Invalid, ``OP_WRITEBACK`` and
   ``OP_EVICT`` only for a line it owns, and ``OP_WRITE_PARTIAL`` for any line.
@@ -1641,7 +1789,7 @@ latency that accepts one address and one data beat per cycle on each channel.
      - How ``make test`` measures it
    * - Ingress rate
      - 1 request per cycle
-     - A burst of requests to different lines from all five sources is taken at one request per cycle while a general tracker is free.
+     - A burst of requests to different lines from all five sources is taken at one request per cycle while the request limit leaves room.
    * - R channel busy
      - at least 90%
      - Random read misses from all ports keep reads queued. The fraction of cycles with an R transfer is counted from the first R beat to the last.
@@ -1658,7 +1806,7 @@ latency that accepts one address and one data beat per cycle on each channel.
      - within ``TIMEOUT`` + 1,000 cycles
      - A region stops answering mid-recall while other requesters wait on it. Cycles from the start of the wait to the fence as defined under Region timeout and failure.
    * - Victim-caused wait
-     - at most 1,536 cycles (3 slot hold times of at most 512 cycles)
+     - at most 6,003 cycles (3 slot hold times of at most 2,001 cycles)
      - A working set three times the filter size. Measured as described under Victim bound.
 
 Each figure that a test reports is recorded in the test's log with the name of
@@ -1669,15 +1817,52 @@ Write bandwidth of a loaded drain
 
 A drain of 2,048 dirty lines writes 4,096 beats to memory, and each of them also
 enters the home once on the region's data channel. The other regions' own
-writes need the same W beats and inbound data beats. If the others write ``w``
-beats per cycle when no drain runs and keep 60% of their throughput, a drain
-within 6,000 cycles needs ``(4096 + 0.6 w * 6000) / 6000 = 0.683 + 0.6 w`` W
-beats per cycle, and the same rate of inbound region data beats into the data
-buffer. The memory port and the inbound data path each carry one beat per
-cycle, so both figures can hold together only while ``w`` is at most 0.528 beats
-per cycle. With more write traffic the drain cannot end before
-``4096 / (1 - 0.6 w)`` cycles, whatever the order of the writes. ``make test``
-reports ``w`` and this bound from ``drain_loaded`` and ``drain_loaded_stress``.
+writes need W beats and inbound data beats too. Let the others write ``w`` W
+beats per cycle when no drain runs, and send ``k`` inbound data beats for each W
+beat (``k`` exceeds 1 where a line's recall data and write data both enter, as
+for a write-partial to a line the writer holds dirty). If they keep 60% of their
+throughput, a drain within 6,000 cycles needs ``0.683 + 0.6 w`` W beats per cycle
+and ``0.683 + 0.6 k w`` inbound beats per cycle. The memory port and the inbound
+data path each carry one beat per cycle, so the drain cannot end before the
+larger of two bounds, whatever the order of the writes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Limit
+     - Bound (cycles)
+     - Both targets can hold while
+   * - W, one beat a cycle
+     - ``4096 / (1 - 0.6 w)``
+     - ``w`` is at most 0.528
+   * - inbound data, one beat a cycle
+     - ``4096 / (1 - 0.6 k w)``
+     - ``k w`` is at most 0.528
+
+``make test`` reports ``w`` and the W bound from ``drain_loaded`` and
+``drain_loaded_stress``.
+
+At the workload that the test plan fixes for ``drain_loaded``, ``w`` is 0.697
+beats a cycle and ``k`` is 1.13 (``make sim TEST=drain_loaded SEED=1``, ``k``
+counted at the data buffer's inbound port over the unloaded phase). A drain of
+6,000 cycles takes 4,096 / 6,000 = 0.683 of the W beats and leaves 0.317 beats a
+cycle for the others, while at 60% of their throughput they write
+0.6 x 0.697 = 0.418 W beats and send 0.6 x 1.13 x 0.697 = 0.472 inbound beats a
+cycle. The W bound is 4,096 / (1 - 0.418) = 7,041 cycles and the inbound bound
+4,096 / (1 - 0.472) = 7,760 cycles, so both targets cannot hold together at this
+workload, and the inbound bound is the binding one. Priority on W for the
+drain's writebacks does not change this. It can only move the others' writes
+past the end of the drain, and at most 128 beats can wait there (the 16 lines of
+the writeback buffer and the 48 tracker entries that requests may hold), against
+the 6,000 x (0.683 + 0.418 - 1) = 605 W beats and 929 inbound beats by which the
+demands exceed one beat a cycle. The design therefore gives W no priority for
+the drain, and the 6,000-cycle target is missed under load with the inbound
+bound of 7,760 cycles as its reason.
+
+The home's own aim is to keep W busy through the drain, so that the drain ends
+near the bound. ``drain_loaded`` reports the fraction of the drain's cycles in
+which W carries a beat. The design aims at 95%.
 
 A drain of clean lines needs neither bandwidth. Under load it is limited by the
 snoop filter's one lookup a cycle instead, which it shares with the running

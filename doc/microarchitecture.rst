@@ -32,10 +32,10 @@ Units
      - Job
    * - Ingress
      - ``cha_ingress``
-     - Port registers, region credit FIFOs and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses and data
+     - Port registers, region credit FIFOs, credit counts and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses and data
    * - Tracker
      - ``cha_tracker``
-     - 64 entries (the last ``NUM_VICTIMS`` are victim trackers), the same-line CAM, per-line wait lists, lookup scheduling, per-entry state and action schedulers, walk transactions
+     - 64 entries in one pool for requests, walk transactions and victims, the victim-start queue, the same-line CAM, per-line wait lists, lookup scheduling, per-entry state and action schedulers
    * - Snoop filter
      - ``cha_snoop_filter``
      - Filter RAM with PLRU, the lookup pipeline, the decision table, forwarding, the victim buffer, the allocation FIFO, the clear after reset
@@ -47,7 +47,7 @@ Units
      - AXI5 manager, read queue and hold queue, writeback buffer with merging and poison, issued-write table
    * - Data buffer
      - ``cha_data_buffer``
-     - 64 line slots in two RAM banks by beat, byte-valid and poison state, byte ranking
+     - 64 line slots in four RAMs (by beat and by writer), inbound, full and poison state, byte ranking
    * - Response unit
      - ``cha_response``
      - Per-port response and data queues toward the requesters
@@ -66,10 +66,10 @@ The request pipeline
      - Work
    * - 0
      - port
-     - the request is taken into the port register (host handshake) or the region FIFO
+     - the host request is taken into the port register, or the region request passes the gate, epoch and credit checks and enters the region FIFO
    * - 1
      - ingress
-     - gate, epoch, instance, window and opcode checks, round-robin among the five sources
+     - instance, window and opcode checks, round-robin among the five sources
    * - 2
      - tracker
      - ``ing_trk_req_c2`` is allocated an entry and compared with every valid entry's line
@@ -100,8 +100,16 @@ Ingress to tracker
 One checked request a cycle. ``error`` is ``ERR_NONE`` for a good request, otherwise
 the tracker allocates an entry that skips the lookup and answers with an error
 completion (or error data for a read) through the response unit. ``trk_ing_req_ready_c2``
-comes from a register, so it is high only when a general entry is free for a
-request that arrives in the same cycle.
+comes from a register and is described under The tracker pool.
+
+``trk_ing_alloc_idx_c2`` names the entry that a request handed over in the same
+cycle takes. The ingress writes the request's ``txn_id`` into its transaction-ID
+table at that index in the handover cycle, and the memory interface reads the
+table for the R and B error records. ``trk_ing_no_requester`` has a bit set for
+every entry that a walk transaction or a victim starts on in the cycle, and the
+ingress writes 0 into the table for it. A handover from a port that has failed is
+dropped by the tracker, and its table write lands on a free entry, which the
+next start on that entry writes again.
 
 Inbound responses, ``ing_rsp_valid_q`` and ``ing_rsp_q`` (``cha_ing_rsp_t``), one a
 cycle, go to the tracker (``RSP_ACK``) and to the snoop engine (``RSP_SNP_ACK``,
@@ -157,11 +165,12 @@ At most one of ``snoop_host`` and ``recall`` is set, because a line is never hel
 the host and a region at once. The filter row is updated at decision time.
 
 When a decision moves a valid entry out of the RAM, ``sf_trk_vic_valid_c6`` and
-``sf_trk_vic_c6`` (``cha_victim_rec_t``) start the victim tracker of that slot,
-tracker ``FIRST_VICTIM_TRK + slot``. It finds the line's decided transaction by a
-CAM search, waits for it to end, recalls the owner or snoops the host as the record
-says, writes dirty data to memory, and then frees the slot with
-``trk_sf_vic_free_valid_q`` and ``trk_sf_vic_free_slot_q``. The tracker wakes the
+``sf_trk_vic_c6`` (``cha_victim_rec_t``) give the tracker the victim record, which
+starts on an entry of the pool as described under The tracker pool. The victim
+entry finds the line's decided transaction by a CAM search, waits for it to end,
+recalls the owner or snoops the host as the record says, writes dirty data to
+memory, and then frees the slot with ``trk_sf_vic_free_valid_q`` and
+``trk_sf_vic_free_slot_q``. The tracker wakes the
 entry parked on that slot. The filter checks in the decision stage that a slot it
 parks a request on is still valid and holds the line, including a free in the
 same cycle, and otherwise sends the request back with ``alloc_wait`` low and
@@ -181,6 +190,163 @@ The decision stage also reports, on ``sf_walk_own_valid_c6`` and
 by the region that sent the request. In practice this is every granted
 read-own. The walk keeps the report only for a region whose ``rcm_walk_handoff``
 bit is set, as described under Region control.
+
+The tracker pool
+----------------
+
+Every tracker entry can hold a request (or its error answer), a walk
+transaction or a victim. The entry number is the data buffer slot, the ARID and
+the ``trk_id`` of every message of the transaction. Requests and walk
+transactions together hold at most ``REQUEST_LIMIT`` entries, and the other
+``VICTIM_RESERVE`` entries are free or hold victims.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - ``NUM_TRACKERS``
+     - ``NUM_VICTIMS``
+     - ``REQUEST_LIMIT``
+     - ``VICTIM_RESERVE``
+     - ``ALLOC_FIFO_DEPTH``
+   * - product
+     - 64
+     - 24
+     - 48
+     - 16
+     - 64
+   * - layout (``CHA_LAYOUT_SIZE``)
+     - 32
+     - 12
+     - 24
+     - 8
+     - 32
+   * - formal (``CHA_FORMAL_SIZE``)
+     - 4
+     - 1
+     - 3
+     - 1
+     - 4
+
+The product limit equals ``MEM_READS``, so every request can have its memory
+read in flight at once. A reserve as large as the victim buffer would leave
+requests 40 entries. Walk transactions count against the limit, because the
+walk alone may hold 16 entries and would otherwise take the whole reserve. The
+layout size keeps the product's ratio. At the formal size the reserve covers the
+one slot, so a victim never waits for an entry.
+
+Allocation
+~~~~~~~~~~
+
+Two entries are picked one cycle ahead and held in registers. The picks are
+made from the entries that are free in the next cycle, which are the entries
+free now and not started in this cycle, and the entries ending in this cycle.
+The victim pick is the highest-numbered of them and the request pick the
+lowest. ``N`` below is the number of entries held by requests and walk
+transactions in the next cycle, counting this cycle's starts and ends, and
+``F`` is the number of free entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pick
+     - Valid in the next cycle when
+   * - request (``request_ok_q``, ``alloc_idx_q``)
+     - ``N < REQUEST_LIMIT``, and either ``F >= 2``, or ``F = 1`` and the victim-start queue will be empty
+   * - victim (``victim_ok_q``, ``victim_idx_q``)
+     - ``F >= 2``, or ``F = 1`` and the request pick is not valid
+
+A freed entry therefore goes to a queued victim before a request or a walk
+spawn, and the two picks never name the same entry. ``trk_ing_req_ready_c2`` is
+the request pick's valid bit while the ingress has the insertion turn, and
+``trk_walk_spawn_ready`` is the same bit while the walk has it. The walk takes the
+turn in the cycle after it offered a spawn that was not taken, as before. Both
+readies come from registers. A request from a failed port that is handed over
+is dropped and takes no entry.
+
+Victim starts
+~~~~~~~~~~~~~
+
+At most one victim starts per cycle. Victim records that find no entry wait in
+the victim-start queue, in the order in which they were made. The queue has
+``NUM_VICTIMS`` entries, one for every slot, since a slot is named by at most
+one record. In every cycle:
+
+#. If the queue holds a record and the victim pick is valid, the head starts on
+   the victim pick.
+#. If the queue is empty, a record on ``sf_trk_vic_valid_c6`` starts on the
+   victim pick in the same cycle, which is the path of an unloaded home.
+#. Otherwise the record joins the tail of the queue.
+
+A start writes the entry's line, the port to recall or snoop and the slot, and
+the victim entry runs its CAM search in the next cycle. A search that starts
+late is still correct, because no transaction on the victim's line can decide
+while the line is in the victim buffer: a lookup of the line parks on the slot.
+
+A victim made with no free entry goes through these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``t``
+     - The record arrives and joins the queue. The filter already holds the slot, so a lookup of the line parks on it, and the owner region counts as busy in ``trk_rcm_busy``.
+   * - ``u``
+     - Some entry ends (its end is granted).
+   * - ``u + 1``
+     - The entry is in its done cycle and counts as free for the picks. If it held a victim, its slot is freed on ``trk_sf_vic_free_valid_q``.
+   * - ``u + 2``
+     - The victim pick names the entry and the queue head starts on it.
+   * - ``u + 3``
+     - The entry holds the victim, the CAM search runs and ``trk_dbuf_clear`` pulses for the entry.
+
+A record joins the queue only when no entry was free in the cycle before, so
+every entry is taken, at least ``VICTIM_RESERVE`` of them by victims, and at
+most ``NUM_VICTIMS - VICTIM_RESERVE`` records are queued. Each running victim
+hands its entry to the queue head one cycle after its slot is freed. The start
+wait is therefore at most one victim run time plus one cycle, and the
+interface specification builds the victim bound on it (Victim bound).
+
+Victim ends are granted one per cycle, round-robin over the entries that hold
+victims, because the free pulse carries one slot. Walk ends are granted one per
+cycle over the entries that hold walk transactions. Other entries end without
+arbitration.
+
+Failure, quiesce and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A queued record that names a region keeps that region busy, so a quiesce does
+not isolate a region while a victim of it waits for an entry. A queued victim
+whose owner fails starts as usual, finds its recall target failed and writes
+the line to memory poisoned, as a running victim does. A reset empties the
+queue and frees every entry.
+
+The allocation FIFO
+~~~~~~~~~~~~~~~~~~~
+
+Only requests allocate filter entries, so at most ``REQUEST_LIMIT`` live
+requests wait in the allocation FIFO. Its depth stays ``NUM_TRACKERS``. A
+request of a failed region is cancelled in place and popped only when it reaches
+the head, while its tracker entry is reused at once, so cancelled entries can
+fill the rest of the FIFO and, after several failures, all of it. A request
+that finds the FIFO full gets an empty decision and looks up again. The bound
+checker counts the time from such a decision to the next as a victim-caused
+wait.
+
+Checks
+~~~~~~
+
+The tracker's checker asserts that requests and walk transactions never hold
+more than ``REQUEST_LIMIT`` entries, that the victim-start queue never takes a
+record while full, and that a request pick beside a queued victim comes with a
+victim pick. It covers the queue non-empty, the queue holding
+``NUM_VICTIMS - VICTIM_RESERVE`` records, and a request end in the same cycle as
+a victim end while the queue is non-empty. The bound checker of the victim wait
+times the start wait, run time, slot hold time and request wait in every test.
+``victim_fifo_wait`` queues victims for entries while the victim answers are
+held, but there requests and victims take the entries in turn, so the queue
+does not reach ``NUM_VICTIMS - VICTIM_RESERVE`` records.
 
 Tracker and snoop engine
 ------------------------
@@ -216,6 +382,166 @@ data) always writes its enabled bytes, memory data writes only bytes not yet
 valid. For poison, a write that is not poisoned clears a 64-bit word's poison bit
 only if it writes all eight bytes of the word, and otherwise the bits are ORed.
 
+Data buffer organization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each beat of a slot is kept in two RAMs, one written only by inbound data from
+the ingress and one written only by memory read data. Each writer therefore has
+its own write port in both beat banks, and memory data never waits for inbound
+data or the reverse. A read takes one slot and beat from both RAMs of that
+beat's bank at the same address. A byte mask in flops, set by inbound writes,
+then selects each byte: the inbound RAM's byte where inbound data has written
+it, and the memory RAM's byte otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - RAM
+     - Size
+     - Written by
+     - Write mask
+   * - inbound, beat 0 and beat 1
+     - 64 x 256 bits each
+     - ingress beats with that beat number
+     - the beat's byte enables
+   * - memory, beat 0 and beat 1
+     - 64 x 256 bits each
+     - R beats with that beat number
+     - the bytes that memory fills (below)
+
+.. list-table:: State in flops, per slot and beat
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - State
+     - Bits
+     - Use
+   * - inbound
+     - 32
+     - bytes written by inbound data, which select the inbound RAM at a read
+   * - full
+     - 1
+     - memory data has filled every other byte, or ``trk_dbuf_poison`` marked the line
+   * - poison
+     - 4
+     - one bit per 64-bit word
+   * - read error
+     - 1 per slot
+     - memory returned an error for the slot's read
+
+Memory writes whole beats (or none, for a read error), so a beat's valid bytes
+are its inbound bytes, or all 32 once it is full. The four RAMs hold 65,536 bits
+in 16 ``fakeregfile_64x64`` macros, against 32,768 bits in 8 macros with one RAM
+per beat. The flops hold 4,800 bits, against 4,672 when a byte-valid mask stood
+in place of the inbound mask and full bit. ``trk_dbuf_clear`` clears all of a
+slot's state.
+
+Ingress beats still pass through a two-entry FIFO. In every cycle the head of
+the FIFO is written to the inbound RAM of its beat's bank and the memory beat to
+the memory RAM of its beat's bank. A write is held for one cycle only when a
+reader asks for the same slot and beat in that cycle, because the macros return
+undefined data for a read of the word being written. The hold is rare, because
+a slot is normally read only after its data has arrived.
+
+Memory data fills only the bytes that are neither valid in the slot nor written
+by an inbound write to the same slot and beat in the same cycle, and none of a
+slot poisoned in that cycle. Its poison enters only the words in which it fills
+a byte. The two writes of such a cycle touch disjoint bytes, so the slot ends as
+it would with the inbound write first. This is the rule of the interface
+specification, under Memory errors and poison, for data that arrives in the same
+cycle.
+
+The memory interface reads both beats of a slot, one a cycle, to copy the line
+into the writeback buffer, and every W beat is read from the data buffer once in
+this way. The response unit reads the beats it sends to requesters, one a cycle.
+When both readers ask for the same bank in one cycle, the copy read wins, so
+``dbuf_mem_rd_ready`` is always high and W never waits for a response read. The
+copy reads beat 0 and beat 1 of a line in consecutive cycles and starts the next
+line's beat 0 in the cycle after, so while it streams it holds each bank every
+second cycle. A response read that loses therefore gets the bank in the next
+cycle, and then the two readers are in opposite banks until the response
+reader's next line starts. A response read waits at most one cycle per line.
+Alternating wins would cost the copy a cycle whenever a response line starts in
+its phase after a gap, which keeps the copy near 0.86 reads a cycle with
+response lines spaced by one idle cycle.
+
+Read data returns one cycle after the read. The inbound, full and poison bits
+are captured in the read cycle, and the bytes are chosen after the RAM outputs.
+
+The table gives the accesses per cycle with R at its 90% target and one inbound
+beat a cycle, the most the ingress delivers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Access
+     - Demanded per cycle
+     - Offered per cycle
+   * - memory writes
+     - 0.9 (one per R beat)
+     - one write port per bank in the memory RAMs, never shared
+   * - inbound writes
+     - 1
+     - one write port per bank in the inbound RAMs, never shared
+   * - copy reads for W
+     - up to 1 (one per W beat)
+     - two read ports, one per bank, shared by both readers, with the copy first, so 1
+   * - response reads
+     - up to 1 (0.9 for read data at the R target)
+     - the bank the copy leaves free, so 1 less at most one cycle per line
+   * - all reads
+     - up to 2
+     - 2
+
+With one RAM per beat, each bank's one write port took half of both writers'
+beats, 0.95 writes a cycle at these rates, and every cycle in which both writers
+had a beat for the same bank cost one of them a cycle. In the loaded dirty drain
+that cost fell on the inbound stream (below).
+
+Limit of the inbound stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recall data of a drain and the other regions' write data enter the data
+buffer by the ingress's single data stream, one beat a cycle. The counts below
+were taken at the data buffer's ports in ``make sim TEST=drain_loaded SEED=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Count
+     - Unloaded (6,000 cycles)
+     - Dirty drain (9,666 cycles)
+   * - inbound beats written
+     - 4,721 (0.79 a cycle)
+     - 9,662 (1.00 a cycle)
+   * - cycles the inbound head waited
+     - 0
+     - 0
+   * - W beats
+     - 4,183 (0.70 a cycle)
+     - 9,080 (0.94 a cycle)
+
+The running regions send 1.13 inbound beats for each W beat (4,721 against
+4,183), because a write-partial to a line that the region itself holds dirty
+recalls the line first, so the recall data and the write data both enter and
+memory gets one line. While the inbound stream is full, a drain that takes ``T``
+cycles with the others writing ``o`` W beats in that time satisfies
+``T = 4,096 + 1.13 o``, and W carries a beat in ``(4,096 + o) / T`` of the
+cycles. In the drain above the others wrote 4,984 W beats (0.52 a cycle) from
+5,566 inbound beats, so W carried a beat in 94% of the cycles. The data buffer
+no longer holds the stream back, and the drain is set by the drain's share of
+the inbound stream. That share comes from the ingress's round-robin over the
+ports with beats waiting, and it leaves the others 72% of their throughput,
+well above the 60% they need. Priority for recall data on the inbound stream
+would bring the drain toward the inbound bound of 7,760 cycles (the interface
+specification, under Write bandwidth of a loaded drain). A second ingress data
+stream, one per beat number, would raise the stream to two beats a cycle. The
+inbound RAMs already have a write port per beat, but the data buffer's port
+toward the ingress would need a second write interface.
+
 Tracker and response unit
 -------------------------
 
@@ -235,12 +561,39 @@ Region control
 
 ``rcm_state`` gives each region's state. The ingress accepts region input only in
 ``REGION_ACTIVE`` and ``REGION_QUIESCING``, and returns credits only in
-``REGION_ACTIVE``; ``rcm_credit_refill`` pulses when a region is enabled, and the
-ingress then returns the full credit count. ``rcm_failed`` is high while a region
-is failed. A region's outbound queues present nothing while it is isolated or
+``REGION_ACTIVE``. ``rcm_credit_refill`` pulses in the cycle in which a region's new
+epoch first appears, and the ingress then returns the full credit count.
+``rcm_failed`` is high while a region is failed. A region's outbound queues present nothing while it is isolated or
 failed, and are emptied on failure. Idle and busy vectors from the ingress,
 tracker, snoop engine and response unit let the region controller decide when a
 quiescing region may be isolated.
+
+Region credits
+~~~~~~~~~~~~~~
+
+Each region port (``cha_ingress_region_port``) keeps three counters of up to
+``REGION_CREDITS``: the credits the region holds, the enable's pulses still owed,
+and the pulses owed for requests that left the FIFO. A credit pulse goes out
+while the region is active and either owed counter is above zero, and the
+enable's pulses go first. Only a pulse for a request that left the FIFO adds to
+the held count. Leaving the active state clears both owed counters.
+
+The held count is loaded with ``REGION_CREDITS`` by ``rcm_credit_refill`` and
+forced to zero while ``rcm_state`` is ``REGION_FAILED``. Both act on the value a
+request is checked against in the same cycle, ahead of the register, so an
+arrival in the first cycle of a new epoch sees the full count and an arrival in
+the expiry cycle meets a zero count behind a closed gate. A request that passes
+the gate and epoch checks is pushed only if that value is above zero and the
+FIFO has room, and it lowers the count at the end of the cycle. Otherwise it
+raises ``ing_reg_credit_drop`` and a record on the region's request lane. The
+value also drives ``CREDIT_COUNT``.
+
+The held count, the FIFO's entries and the owed returns add up to at most
+``REGION_CREDITS`` at all times, because each moves one credit from one to the
+next and the enable loads the count only when the FIFO is empty (an isolated
+region's FIFO has drained, and a failed region's FIFO is flushed). A request
+that finds the count above zero therefore finds room, and the room check never
+decides alone. The ingress checker asserts the sum (``a_count_conserved``).
 
 Quiesce and the walk
 ~~~~~~~~~~~~~~~~~~~~
@@ -254,11 +607,13 @@ at the first set not yet read and ends it when it has read every set once.
 
 At the join no request of the region is undecided, so every line the region has
 won so far is in the filter RAM or the victim buffer before the walk reads its
-first set. A victim entry is recalled by its victim tracker, and a filter entry
-is found by the pass. Only the requests that the region sends after the join
+first set. A line in the victim buffer is recalled by its victim entry, queued or
+running, and a filter entry is found by the pass. Only the requests that the region sends after the join
 with the credits it still holds can make it an owner again. The ingress returns
-no credit while the region is quiescing and its FIFO is empty at the join, so
-there are at most ``REGION_CREDITS`` such requests per quiesce.
+no credit while the region is quiescing and takes a request only against the
+region's credit count, which cannot rise until the next enable. There are
+therefore at most ``REGION_CREDITS`` such requests per quiesce, also from a
+region that sends requests without credits.
 
 Each of these read-owns is handed to the walk at its decision. The walk queues
 the line and its region in the hand-off FIFO (``HANDOFF_DEPTH`` entries, which is
@@ -304,16 +659,15 @@ The following cases were checked against this rule.
    * - A second region quiesces while the first has hand-offs queued
      - Both regions share the FIFO. Neither can hold more than ``REGION_CREDITS`` entries, so the FIFO never refuses a hand-off.
 
-A region that sends more requests than it holds credits could in principle
-exceed the FIFO bound, because the ingress takes a request whenever its FIFO has
-room. The walk's checker asserts that no hand-off ever meets a full FIFO.
+The walk's checker asserts that no hand-off ever meets a full FIFO
+(``a_handoff_room``).
 
 The drain budget
 ~~~~~~~~~~~~~~~~
 
 A drain of 2,048 owned lines needs 512 set reads and 2,048 walk lookups, 2,560
 lookup slots in all. At most ``WALK_LIMIT`` (16 after reset) walk transactions
-are in flight, each holding a general tracker. With the other regions idle, the
+are in flight, each holding a tracker entry under the request limit. With the other regions idle, the
 walk spawns at most one transaction every second cycle, because the tracker
 gives its insertion slot to the walk and to the ingress in turn. The drain
 therefore takes at least 4,096 cycles, and the rest is the round trip of the
@@ -340,7 +694,7 @@ above.
 Pacing counts the walk's starts, not its slots in the filter. A spawned lookup
 reaches the filter two or more cycles after its spawn, so a set read and a
 spawned lookup can still take two slots in a row, but over a drain the walk
-takes half of the slots (2,560 of the 5,160 cycles of ``drain_loaded_clean``,
+takes half of the slots (2,560 of the 5,171 cycles of ``drain_loaded_clean``,
 seed 1). A loaded clean drain therefore takes about 2 x 2,560 = 5,120 cycles,
 and the running regions get the other half of the lookups. The
 walk's checker asserts that a paced walk starts no two set reads or spawns in
@@ -350,11 +704,13 @@ a gap whenever it has a line to spawn and room for it.
 With dirty lines, each recall waits for its data on the single stream that the
 ingress writes into the data buffer, which the others' writes also use, and
 each line needs two W beats. The drain is then set by that stream and by W
-rather than by lookup slots. The walk starts about 0.28 set reads or spawns a
-cycle (2,560 in the 9,140 cycles of ``drain_loaded``, seed 1), well below the
-paced rate, and its in-flight limit sets how many recalls wait for the stream. The write bandwidth that both loaded targets
-need together is given in the interface specification, under Write bandwidth of
-a loaded drain.
+rather than by lookup slots. The walk starts about 0.27 set reads or spawns a
+cycle (2,560 in the 9,659 cycles of ``drain_loaded``, seed 1), well below the
+paced rate, and its in-flight limit sets how many recalls wait for the stream.
+The write bandwidth that both loaded targets need together is given in the
+interface specification, under Write bandwidth of a loaded drain. For
+``drain_loaded`` the table also gives the fraction of the drain's cycles in which
+W carried a beat, from the test's own count of W beats.
 
 The following figures were measured with ``make sim TEST=<test> SEED=<seed>``
 at the reset settings. ``make test`` runs seed 1 of each test and seeds 2 and 3
@@ -382,51 +738,51 @@ regions 1, 2 and 3 during the drain.
      - within 6,000 cycles
    * - ``quiesce_read_own_behind_walk``
      - 1, 2, 3
-     - 4,151
+     - 4,149
      - other regions idle
      - within 6,000 cycles
    * - ``drain_loaded_clean``
      - 1
-     - 5,160
-     - 71.7%, 72.0%, 71.9%
+     - 5,171
+     - 64.9%, 63.5%, 63.7%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 2
-     - 5,160
-     - 71.6%, 71.7%, 72.3%
+     - 5,174
+     - 64.1%, 64.9%, 63.8%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 3
-     - 5,153
-     - 71.3%, 71.2%, 71.1%
+     - 5,175
+     - 62.8%, 63.3%, 64.1%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 1
-     - 9,140 (missed)
-     - 63.5%, 63.2%, 63.7%
+     - 9,659 (missed), W 93.9%, W bound 7,041
+     - 71.8%, 72.2%, 73.3%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 2
-     - 9,202 (missed)
-     - 63.9%, 63.3%, 63.6%
+     - 9,511 (missed), W 94.4%, W bound 7,017
+     - 72.4%, 71.4%, 72.4%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 3
-     - 9,283 (missed)
-     - 63.8%, 64.3%, 63.8%
+     - 9,895 (missed), W 93.5%, W bound 7,068
+     - 71.8%, 71.7%, 71.8%
      - 6,000 cycles and 60%
    * - ``drain_loaded_stress``
      - 1
-     - 8,333 (bound 7,150)
-     - 61.5%, 61.6%, 61.6%
+     - 9,497 (bound 7,441)
+     - 75.8%, 75.7%, 75.8%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 2
-     - 8,345 (bound 7,162)
-     - 61.6%, 61.5%, 61.5%
+     - 9,534 (bound 7,509)
+     - 75.4%, 75.2%, 75.2%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 3
-     - 8,275 (bound 7,161)
-     - 61.5%, 61.5%, 61.4%
+     - 9,501 (bound 7,500)
+     - 75.3%, 75.3%, 74.9%
      - 60%, drain reported against its bound

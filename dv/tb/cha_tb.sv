@@ -16,6 +16,7 @@ module cha_tb;
   localparam real INGRESS_TARGET = 1.0;
   localparam real R_BUSY_TARGET = 0.90;
   localparam int unsigned MISS_TO_AR_TARGET = 8;
+  localparam int unsigned PORT_FOLD_BITS = 2048;
 
   // Clock, reset and strap
   logic clk;
@@ -347,6 +348,72 @@ module cha_tb;
     end
   end
 
+  // Random start: report the outputs before the first clock edge and at the end of the first reset
+  function automatic void report_start_state(int unsigned start_state, string when, bit check);
+    logic [PORT_FOLD_BITS-1:0] ports[$];
+    logic [31:0] signature;
+    int unsigned unknown;
+    ports = '{
+        host_req_ready,
+        host_snp_valid,
+        host_snp,
+        host_rsp_in_ready,
+        host_rsp_out_valid,
+        host_rsp_out,
+        host_dat_in_ready,
+        host_dat_out_valid,
+        host_dat_out,
+        region_credit,
+        region_epoch,
+        region_snp_valid,
+        region_snp,
+        region_rsp_in_ready,
+        region_rsp_out_valid,
+        region_rsp_out,
+        region_dat_in_ready,
+        region_dat_out_valid,
+        region_dat_out,
+        axi_ar_valid,
+        axi_ar,
+        axi_r_ready,
+        axi_aw_valid,
+        axi_aw,
+        axi_w_valid,
+        axi_w,
+        axi_b_ready,
+        apb_prdata,
+        apb_pready,
+        apb_pslverr,
+        irq
+    };
+    if ($bits(region_dat_out) > PORT_FOLD_BITS)
+      fail("start state report: PORT_FOLD_BITS too small");
+    signature = '0;
+    unknown   = 0;
+    foreach (ports[i]) begin
+      unknown += $countbits(ports[i], 1'bx, 1'bz);
+      for (int word = 0; word < PORT_FOLD_BITS / 32; word++) begin
+        signature = {signature[30:0], signature[31]} ^ ports[i][word*32+:32];
+      end
+    end
+    $display("START state %0d: outputs %s fold to %h, %0d bits unknown", start_state, when,
+             signature, unknown);
+
+    // An unknown output means the design did not start in two states
+    if (check && unknown != 0)
+      fail($sformatf("random start %0d: %0d output bits unknown %s", start_state, unknown, when));
+  endfunction
+
+  initial begin
+    int unsigned start_state;
+    if ($value$plusargs("start_state=%d", start_state)) begin
+      #(CLK_PERIOD_NS / 4.0);
+      report_start_state(start_state, "before the first clock edge", 1);
+      @(posedge rst_n);
+      report_start_state(start_state, "at the end of the first reset", 0);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Helpers
 
@@ -663,6 +730,7 @@ module cha_tb;
   `include "cha_tb_tests_regs.svh"
   `include "cha_tb_tests_errors.svh"
   `include "cha_tb_tests_quiesce.svh"
+  `include "cha_tb_tests_credits.svh"
   `include "cha_tb_tests_failure.svh"
   `include "cha_tb_tests_victims.svh"
   `include "cha_tb_cases.svh"
@@ -682,6 +750,7 @@ module cha_tb;
       "r_busy_mixed": test_r_busy(1);
       "r_busy_full_filter": test_r_busy_full_filter();
       "miss_to_ar": test_miss_to_ar();
+      "reads_48_in_flight": test_reads_48_in_flight();
       "write_partial_order": test_write_partial_order();
       "tracker_reuse": test_tracker_reuse();
       "raw_order": test_raw_order();
@@ -701,6 +770,7 @@ module cha_tb;
       "drain_loaded": test_drain_loaded(0);
       "drain_loaded_stress": test_drain_loaded(1);
       "drain_loaded_clean": test_drain_loaded(0, 0);
+      "drain_loaded_w_busy": test_drain_loaded(0, 1, 1);
       "quiesce_read_own_behind_walk": test_quiesce_read_own_behind_walk();
       "region_failure": test_region_failure();
       "quiesce_reenable": test_quiesce_reenable();
@@ -715,6 +785,9 @@ module cha_tb;
       "regs_access": test_regs_access();
       "irq_sources": test_irq_sources();
       "quiesce_software": test_quiesce_software();
+      "credit_overrun_active": test_credit_overrun_active();
+      "credit_overrun_quiesce": test_credit_overrun_quiesce();
+      "credit_overrun_reenable": test_credit_overrun_reenable();
       "reset_apb_in_flight": test_reset_apb_in_flight();
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "errlog_records": test_errlog_records();
@@ -726,6 +799,7 @@ module cha_tb;
       "stale_flood_mixed": test_stale_flood_mixed();
       "fail_read_own_at_port": test_fail_read_own_at_port();
       "dbuf_bank_share": test_dbuf_bank_share();
+      "dbuf_same_cycle_merge": test_dbuf_same_cycle_merge();
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
       "error_answers": test_error_answers();

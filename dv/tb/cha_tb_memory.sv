@@ -88,6 +88,8 @@ module cha_tb_memory
   longint unsigned writes_done;
   int unsigned reads_in_flight;
   int unsigned max_reads_in_flight;
+  // AR handshakes that left MEM_READS reads in flight, counted as the cover point samples them
+  int unsigned ar_at_mem_reads;
 
   int unsigned ar_low_run;
   int unsigned aw_low_run;
@@ -123,16 +125,7 @@ module cha_tb_memory
   // Random ready, forced high once it has been low for stall_max cycles, low in a burst
   function automatic logic next_ready(int unsigned percent, inout int unsigned low_run,
                                       inout int unsigned burst);
-    logic ready;
-    if (burst != 0) begin
-      burst--;
-      low_run++;
-      return 1'b0;
-    end
-    ready   = chance(percent) || (stall_max != 0 && low_run >= stall_max);
-    low_run = ready ? 0 : low_run + 1;
-    maybe_burst(burst);
-    return ready;
+    return random_ready(percent, stall_max, burst_pct, burst_len, low_run, burst);
   endfunction
 
   bit trace;
@@ -295,6 +288,7 @@ module cha_tb_memory
         reads_accepted++;
         reads_in_flight++;
         if (reads_in_flight > max_reads_in_flight) max_reads_in_flight = reads_in_flight;
+        if (reads_in_flight == MEM_READS) ar_at_mem_reads++;
         if (mem_reads.exists(read.line)) mem_reads[read.line]++;
         else mem_reads[read.line] = 1;
       end
