@@ -189,12 +189,19 @@ module cha_m04_guarantee
 
   always_comb begin
     if (sf_trk_dec_valid_c6_i) begin
-      assume ((32'(sf_trk_dec_c6_i.trk) < NUM_GENERAL) && entry_q[sf_trk_dec_c6_i.trk].valid
+      assume (!entry_q[sf_trk_dec_c6_i.trk].victim && entry_q[sf_trk_dec_c6_i.trk].valid
           && entry_q[sf_trk_dec_c6_i.trk].lookup_busy);
       assume (!(sf_trk_dec_c6_i.snoop_host && sf_trk_dec_c6_i.recall));
     end
     if (sf_trk_vic_valid_c6_i) begin
-      assume (!entry_q[FIRST_VICTIM_TRK+32'(sf_trk_vic_c6_i.slot)].valid);
+      for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+        assume (!(entry_q[entry].valid && entry_q[entry].victim
+            && (entry_q[entry].victim_slot == sf_trk_vic_c6_i.slot)));
+      end
+      for (int unsigned position = 0; position < NUM_VICTIMS; position++) begin
+        assume (!(u_tracker.victim_queue_valid[position]
+            && (u_tracker.victim_queue_rec[position].slot == sf_trk_vic_c6_i.slot)));
+      end
     end
   end
 
@@ -270,7 +277,7 @@ module cha_m04_guarantee
 
   // An entry with an error answer only sends it, or cancels it and clears the region's
   // ownership with an evict lookup
-  for (genvar trk = 0; trk < NUM_GENERAL; trk++) begin : g_error
+  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_error
     cha_trk_entry_t rest;
 
     always_comb begin
@@ -300,12 +307,14 @@ module cha_m04_guarantee
   end
 
   // A victim entry uses only its search, its snoop and its write
-  for (genvar trk = NUM_GENERAL; trk < NUM_TRACKERS; trk++) begin : g_victim
+  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_victim
     cha_trk_entry_t rest;
 
     always_comb begin
       rest = entry_q[trk];
       rest.valid = 1'b0;
+      rest.victim = 1'b0;
+      rest.victim_slot = '0;
       rest.victim_search = 1'b0;
       rest.victim_wait = 1'b0;
       rest.victim_snoop = 1'b0;
@@ -320,9 +329,9 @@ module cha_m04_guarantee
       rest.done = 1'b0;
       rest.early_wake = 1'b0;
       rest.data_sent = 1'b0;
-      if (started_q && rst_n) begin
-        assert (rest == '0);
-        if (entry_q[trk].valid) assert (32'(entry_q[trk].snoop_port) < NUM_PORTS);
+      if (started_q && rst_n && entry_q[trk].victim) begin
+        assert (entry_q[trk].valid && (rest == '0));
+        assert (32'(entry_q[trk].snoop_port) < NUM_PORTS);
         if (entry_q[trk].victim_search || entry_q[trk].victim_wait) begin
           assert (!entry_q[trk].decided && !(entry_q[trk].victim_search && entry_q[trk].victim_wait)
               && !entry_q[trk].snoop_pend && !entry_q[trk].snoop_out && !entry_q[trk].write_pend
@@ -332,11 +341,11 @@ module cha_m04_guarantee
     end
   end
 
-  // Victim states belong to the victim entries, line lists to the general entries
+  // Victim states belong to the victim entries, line lists to the request entries
   for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_kind
     always_comb begin
       if (started_q && rst_n) begin
-        if (trk < NUM_GENERAL) begin
+        if (!entry_q[trk].victim) begin
           assert (!entry_q[trk].victim_search && !entry_q[trk].victim_wait
               && !entry_q[trk].victim_snoop);
         end else begin
@@ -374,7 +383,7 @@ module cha_m04_guarantee
           assert (!entry_q[trk].datareq_pend && !entry_q[trk].data_pend && !entry_q[trk].comp_pend);
         end
         if (entry_q[trk].valid && entry_q[trk].listed && !entry_q[trk].tail) begin
-          assert ((32'(entry_q[trk].next) < NUM_GENERAL) && (entry_q[trk].next != cha_trk_t'(trk))
+          assert (!entry_q[entry_q[trk].next].victim && (entry_q[trk].next != cha_trk_t'(trk))
               && entry_q[entry_q[trk].next].valid && entry_q[entry_q[trk].next].waiting);
         end
       end
@@ -393,8 +402,8 @@ module cha_m04_guarantee
     has_head = 1'b0;
     has_tail = 1'b0;
     if (started_q && rst_n) begin
-      for (int unsigned first = 0; first < NUM_GENERAL; first++) begin
-        for (int unsigned second = first + 1; second < NUM_GENERAL; second++) begin
+      for (int unsigned first = 0; first < NUM_TRACKERS; first++) begin
+        for (int unsigned second = first + 1; second < NUM_TRACKERS; second++) begin
           if (entry_q[first].valid && entry_q[second].valid && entry_q[first].listed
               && entry_q[second].listed && (line_q[first] == line_q[second])) begin
             assert (entry_q[first].waiting || entry_q[second].waiting);
@@ -411,11 +420,11 @@ module cha_m04_guarantee
       end
 
       // Every list has a head and a tail, and a list of one has no other member
-      for (int unsigned member = 0; member < NUM_GENERAL; member++) begin
+      for (int unsigned member = 0; member < NUM_TRACKERS; member++) begin
         if (entry_q[member].valid && entry_q[member].listed) begin
           has_head = 1'b0;
           has_tail = 1'b0;
-          for (int unsigned other = 0; other < NUM_GENERAL; other++) begin
+          for (int unsigned other = 0; other < NUM_TRACKERS; other++) begin
             if (entry_q[other].valid && entry_q[other].listed
                 && (line_q[other] == line_q[member])) begin
               has_head |= !entry_q[other].waiting;
@@ -429,10 +438,21 @@ module cha_m04_guarantee
     end
   end
 
-  // The next allocation takes a free general entry
+  // The next request and the next victim take free entries, never the same one, and requests
+  // hold no more entries than their limit
+  logic [NUM_TRACKERS-1:0] request_held;
+
   always_comb begin
-    if (started_q && rst_n && u_tracker.alloc_ok_q) begin
-      assert ((32'(u_tracker.alloc_idx_q) < NUM_GENERAL) && !entry_q[u_tracker.alloc_idx_q].valid);
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      request_held[entry] = entry_q[entry].valid && !entry_q[entry].victim;
+    end
+    if (started_q && rst_n) begin
+      if (u_tracker.alloc_ok_q) assert (!entry_q[u_tracker.alloc_idx_q].valid);
+      if (u_tracker.victim_ok_q) assert (!entry_q[u_tracker.victim_idx_q].valid);
+      if (u_tracker.alloc_ok_q && u_tracker.victim_ok_q) begin
+        assert (u_tracker.alloc_idx_q != u_tracker.victim_idx_q);
+      end
+      assert ($countones(request_held) <= REQUEST_LIMIT);
     end
   end
 
