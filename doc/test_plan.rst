@@ -828,9 +828,11 @@ Deliberate test bugs
 ``make mutants`` plants each of the 30 faults of ``dv/mutants/mutants.tsv`` in
 a copy of ``rtl/`` and runs the test named in its row. These faults are
 deliberate test bugs and are never applied to the RTL itself. The draw covers
-every unit folder: ingress 6 rows, tracker 4, snoop filter 4, snoop engine 4,
-memory interface 4, data buffer 4 and region control 4, with 15 rows in control
-logic and 15 in data paths.
+every unit folder: ingress 4 rows, tracker 6, snoop filter 4, snoop engine 5,
+memory interface 5, data buffer 2 and region control 4, with 15 rows in control
+logic and 15 in data paths. Rows whose lines are gone from the RTL are kept with
+their reason in ``dv/mutants/retired.tsv``, and the rows drawn in their place
+keep the split between control and data.
 
 A fault that survives its test is recorded in ``dv/mutants/survivors.tsv`` with
 its outcome. ``dv/mutants/prove.sh`` runs the proof files of a fault in
@@ -871,17 +873,12 @@ restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
        the snoop engine takes that answer instead of dropping it as the interface
        specification requires, so a test that reaches the difference fails on the
        design too.
-   * - M06
-     - waived
-     - Changes which writer wins a data buffer bank conflict, which is not
-       specified. ``dbuf_bank_share`` measures the longest run of
-       ``axi_r_ready_o`` low: 1 cycle without the fault and 5 with it, against
-       the 8 the interface allows.
    * - M09
-     - survives
-     - The busy term it removes is also held low by the ingress idle vector. An
-       ``eqy`` run on the whole top at the formal size did not finish
-       partitioning in 20 minutes.
+     - proved
+     - ``M09_region_ctrl.sby`` proves region control unchanged by the fault at
+       the product size, given that the ingress idle output is low for the
+       region of a request in the allocation register, and
+       ``M09_guarantee.sby`` proves that guarantee at both sizes.
    * - M18
      - waived
      - Changes only whether the walk or a lookup reads the filter first in the
@@ -899,3 +896,10 @@ restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
    * - M34
      - proved
      - ``M34.eqy``, snoop engine at the product size
+   * - M36
+     - proved
+     - ``M36_entry.sby`` proves the tracker entry unchanged by the fault at the
+       product size, given that a decision for an entry other than a walk that
+       snoops or recalls also carries another action, a park or an allocation
+       wait. ``M36_guarantee.sby`` proves that guarantee at the formal size
+       across the snoop filter, the tracker and the ingress.
