@@ -29,6 +29,7 @@ module cha_formal_memory
   localparam int unsigned READ_DEPTH = NUM_TRACKERS;
   localparam int unsigned READ_PTR_W = $clog2(READ_DEPTH);
   localparam int unsigned COUNT_W = 4;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
 
   // Reads answer in order, two beats each
   logic [AXI_ID_W-1:0] read_id_q[READ_DEPTH];
@@ -39,6 +40,8 @@ module cha_formal_memory
   logic [1:0] ar_stall_q;
   logic [1:0] r_wait_q;
   logic r_hold_q;
+  logic r_error_q;
+  logic r_poison_q;
   logic ar_fire;
   logic r_fire;
 
@@ -52,8 +55,9 @@ module cha_formal_memory
   always_comb begin
     r_o = '0;
     r_o.id = read_id_q[read_head_q];
-    r_o.resp = AXI_RESP_OKAY;
+    r_o.resp = (r_hold_q ? r_error_q : choice_i.r_error) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     r_o.last = read_beat_q;
+    r_o.poison = {POISON_W{r_hold_q ? r_poison_q : choice_i.r_poison}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,8 +70,14 @@ module cha_formal_memory
       ar_stall_q <= '0;
       r_wait_q <= '0;
       r_hold_q <= 1'b0;
+      r_error_q <= 1'b0;
+      r_poison_q <= 1'b0;
     end else begin
       r_hold_q <= r_valid_o && !r_ready_i;
+
+      // Hold a stalled beat's response and poison
+      r_error_q <= r_o.resp != AXI_RESP_OKAY;
+      r_poison_q <= r_o.poison[0];
       ar_stall_q <= (ar_valid_i && !ar_ready_o && ar_stall_q != 2'(FAIR_STALL))
                     ? ar_stall_q + 1'b1 : '0;
       r_wait_q <= (read_count_q != '0 && !r_fire && r_wait_q != 2'(FAIR_STALL))
@@ -96,6 +106,7 @@ module cha_formal_memory
   logic w_last_fire;
   logic b_fire;
   logic b_hold_q;
+  logic b_error_q;
   logic [COUNT_W-1:0] aw_total;
   logic [COUNT_W-1:0] w_total;
   logic [COUNT_W-1:0] matched;
@@ -113,7 +124,7 @@ module cha_formal_memory
   always_comb begin
     b_o = '0;
     b_o.id = AXI_WRITE_ID;
-    b_o.resp = AXI_RESP_OKAY;
+    b_o.resp = (b_hold_q ? b_error_q : choice_i.b_error) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,8 +136,10 @@ module cha_formal_memory
       w_stall_q <= '0;
       b_wait_q <= '0;
       b_hold_q <= 1'b0;
+      b_error_q <= 1'b0;
     end else begin
       b_hold_q <= b_valid_o && !b_ready_i;
+      b_error_q <= b_o.resp != AXI_RESP_OKAY;
       aw_stall_q <= (aw_valid_i && !aw_ready_o && aw_stall_q != 2'(FAIR_STALL))
                     ? aw_stall_q + 1'b1 : '0;
       w_stall_q <= (w_valid_i && !w_ready_o && w_stall_q != 2'(FAIR_STALL)) ? w_stall_q + 1'b1 : '0;

@@ -42,6 +42,9 @@ package cha_formal_pkg;
     logic aw_ready;
     logic w_ready;
     logic b_go;
+    logic r_error;
+    logic r_poison;
+    logic b_error;
   } cha_memory_choice_t;
 
 endpackage

@@ -10,12 +10,14 @@ module cha_formal_top
     parameter bit FAIR = 1'b0,
     // A region may stop answering at any cycle
     parameter bit HANG = 1'b1,
-    // Software may quiesce region 0 once, at any cycle after the setup
+    // Memory may answer with RRESP and BRESP errors and with RPOISON
+    parameter bit MEMORY_ERRORS = 1'b1,
+    // Software may quiesce region 0 at any cycle after the setup
     parameter bit QUIESCE = 1'b1,
+    // Software may enable region 0 again once the quiesce has isolated it
+    parameter bit REENABLE = 1'b1,
     // Last cycle after reset in which the quiesce may be written, 0 for no limit
     parameter int unsigned QUIESCE_WINDOW = 0,
-    // Region timeout in cycles, written during the setup
-    parameter int unsigned TIMEOUT = 4,
     // Requests each requester may send, 0 for no limit
     parameter int unsigned REQUEST_BUDGET = 0,
     // Requesters that may send requests, regions first and the host last
@@ -25,7 +27,11 @@ module cha_formal_top
     // Cycles from the quiesce command to the quiesce-done interrupt
     parameter int unsigned QUIESCE_BOUND = 40,
     // Cycles a line with open requests waits for its next answer when every ready stays high
-    parameter int unsigned RESPONSE_BOUND = 40
+    parameter int unsigned RESPONSE_BOUND = 40,
+    // Cycle after reset by which every requester must be idle, 0 for no check
+    parameter int unsigned SETTLE_CYCLE = 0,
+    // Directed requests for a reach proof, 0 for free choices
+    parameter int unsigned SCENARIO = 0
 ) (
     input logic                                 clk,
     input cha_agent_choice_t                    host_choice_i,
@@ -34,11 +40,12 @@ module cha_formal_top
     input logic                                 quiesce_choice_i
 );
 
-  localparam int unsigned NUM_WRITES = 8;
-  localparam int unsigned STEP_W = 4;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned QUIESCE_REGION = 0;
   localparam int unsigned BUDGET_W = 4;
+  localparam int unsigned SCENARIO_TRIP = 1;
+  localparam int unsigned SCENARIO_FAILURE = 2;
+  localparam int unsigned SCENARIO_QUIESCE = 3;
 
   // Reset for the first two cycles; the only state with an initial value
   logic [1:0] reset_count_q = '0;
@@ -212,39 +219,50 @@ module cha_formal_top
     else if (cycle_q != '1) cycle_q <= cycle_q + 1'b1;
   end
 
-  // Software: open window 0 of each region over every line, enable both, set the timeout,
-  // enable the quiesce-done interrupts, and later quiesce region 0 once if the choice says so
-  logic [STEP_W-1:0] step_q;
+  // Software. The proof scripts preset the windows and the interrupt enables, and the timeout
+  // where regions may hang, so software only enables both regions. It may then quiesce
+  // region 0 and, once region 0 is isolated, clear the interrupt and enable it again.
+  typedef enum logic [2:0] {
+    SW_ENABLE_0,
+    SW_ENABLE_1,
+    SW_RUN,
+    SW_QUIESCE,
+    SW_DRAIN,
+    SW_CLEAR,
+    SW_REENABLE
+  } cha_formal_sw_e;
+
+  cha_formal_sw_e sw_q;
   logic access_q;
-  logic quiesce_sent_q;
-  logic quiesce_access;
+  logic sw_write;
+  logic quiesce_choice;
+  logic quiesce_start;
+  logic reenable_start;
+  logic quiesce_written;
   logic [AGE_W-1:0] quiesce_age_q;
   logic [APB_ADDR_W-1:0] write_addr;
   logic [APB_DATA_W-1:0] write_data;
-  logic programmed;
 
   always_comb begin
+    sw_write   = 1'b1;
     write_addr = '0;
     write_data = '0;
-    case (step_q)
-      4'd0: {write_addr, write_data} = {12'h110, 32'hffff_ffc0};
-      4'd1: {write_addr, write_data} = {12'h128, 32'h0000_0001};
-      4'd2: {write_addr, write_data} = {12'h104, 32'h0000_0002};
-      4'd3: {write_addr, write_data} = {12'h150, 32'hffff_ffc0};
-      4'd4: {write_addr, write_data} = {12'h168, 32'h0000_0001};
-      4'd5: {write_addr, write_data} = {12'h144, 32'h0000_0002};
-      4'd6: {write_addr, write_data} = {12'h010, 32'(TIMEOUT)};
-      4'd7: {write_addr, write_data} = {12'h024, 32'h0000_0003};
-      default: {write_addr, write_data} = {12'h104, 32'h0000_0001};
+    case (sw_q)
+      SW_ENABLE_0: {write_addr, write_data} = {12'h104, 32'h0000_0002};
+      SW_ENABLE_1: {write_addr, write_data} = {12'h144, 32'h0000_0002};
+      SW_QUIESCE: {write_addr, write_data} = {12'h104, 32'h0000_0001};
+      SW_CLEAR: {write_addr, write_data} = {12'h020, 32'h0000_0001};
+      SW_REENABLE: {write_addr, write_data} = {12'h104, 32'h0000_0002};
+      default: sw_write = 1'b0;
     endcase
   end
 
-  assign programmed = step_q == STEP_W'(NUM_WRITES);
-  assign quiesce_access = programmed && !quiesce_sent_q
-                          && (QUIESCE && quiesce_choice_i
-                              && (QUIESCE_WINDOW == 0 || int'(cycle_q) <= QUIESCE_WINDOW)
-                              || access_q);
-  assign apb_psel = !programmed || quiesce_access;
+  assign quiesce_start = sw_q == SW_RUN && QUIESCE && quiesce_choice
+                         && (QUIESCE_WINDOW == 0 || int'(cycle_q) <= QUIESCE_WINDOW);
+  assign reenable_start = sw_q == SW_DRAIN && REENABLE && quiesce_choice
+                          && region_state[QUIESCE_REGION] == REGION_ISOLATED;
+  assign quiesce_written = sw_q == SW_QUIESCE && access_q;
+  assign apb_psel = sw_write;
   assign apb_penable = access_q;
   assign apb_pwrite = 1'b1;
   assign apb_paddr = write_addr;
@@ -252,15 +270,27 @@ module cha_formal_top
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q <= '0;
+      sw_q <= SW_ENABLE_0;
       access_q <= 1'b0;
-      quiesce_sent_q <= 1'b0;
       quiesce_age_q <= '0;
     end else begin
-      access_q <= apb_psel && !access_q;
-      if (apb_psel && access_q && !programmed) step_q <= step_q + 1'b1;
-      if (quiesce_access && access_q) quiesce_sent_q <= 1'b1;
-      if (quiesce_sent_q && quiesce_age_q != '1) quiesce_age_q <= quiesce_age_q + 1'b1;
+      access_q <= sw_write && !access_q;
+
+      // Step on after the access phase of each write
+      if (sw_write && access_q) begin
+        case (sw_q)
+          SW_ENABLE_0: sw_q <= SW_ENABLE_1;
+          SW_QUIESCE: sw_q <= SW_DRAIN;
+          SW_CLEAR: sw_q <= SW_REENABLE;
+          default: sw_q <= SW_RUN;
+        endcase
+      end
+      if (quiesce_start) sw_q <= SW_QUIESCE;
+      if (reenable_start) sw_q <= SW_CLEAR;
+
+      // Age of the quiesce, from its access phase
+      if (quiesce_written) quiesce_age_q <= '0;
+      else if (sw_q == SW_DRAIN && quiesce_age_q != '1) quiesce_age_q <= quiesce_age_q + 1'b1;
     end
   end
 
@@ -286,24 +316,10 @@ module cha_formal_top
                           && (REQUEST_WINDOW == 0 || int'(cycle_q) <= REQUEST_WINDOW);
   end
 
-  // Choices. Prompt neighbours are always ready, and only regions may hang.
+  // Choices, set below the reach tracking
   cha_agent_choice_t host_choice;
   cha_agent_choice_t [NUM_REGIONS-1:0] region_choice;
   cha_memory_choice_t memory_choice;
-
-  always_comb begin
-    host_choice = host_choice_i;
-    region_choice = region_choice_i;
-    memory_choice = memory_choice_i;
-    host_choice.hang = 1'b0;
-    for (int r = 0; r < NUM_REGIONS; r++) region_choice[r].hang = HANG && region_choice_i[r].hang;
-    if (PROMPT) begin
-      {host_choice.snp_ready, host_choice.rsp_ready, host_choice.dat_ready} = '1;
-      for (int r = 0; r < NUM_REGIONS; r++)
-      {region_choice[r].snp_ready, region_choice[r].rsp_ready, region_choice[r].dat_ready} = '1;
-      memory_choice = '1;
-    end
-  end
 
   // Requesters
   cha_line_state_e [NUM_PORTS-1:0][NUM_LINES-1:0] line_state;
@@ -474,6 +490,7 @@ module cha_formal_top
   logic [NUM_LINES-1:0] inclusion_ok;
   logic response_ok;
   logic response_prompt;
+  logic settled;
   int unsigned longest_wait;
   logic quiesce_live;
   logic quiesce_clean;
@@ -491,25 +508,111 @@ module cha_formal_top
     for (int l = 0; l < NUM_LINES; l++)
     if (int'(line_wait_q[l]) > longest_wait) longest_wait = line_wait_q[l];
     response_prompt = longest_wait < RESPONSE_BOUND;
-    quiesce_live = !quiesce_sent_q || irq || int'(quiesce_age_q) < QUIESCE_BOUND;
-    quiesce_clean = !irq || (agent_idle[QUIESCE_REGION]
+    settled = SETTLE_CYCLE == 0 || int'(cycle_q) < SETTLE_CYCLE || agent_idle == '1;
+    quiesce_live = sw_q != SW_DRAIN || irq || int'(quiesce_age_q) < QUIESCE_BOUND;
+    quiesce_clean = !(sw_q == SW_DRAIN && irq) || (agent_idle[QUIESCE_REGION]
                              && line_state[QUIESCE_REGION] == {NUM_LINES{LINE_INVALID}});
   end
 
-  // Reach: a region owns a line and the host later gets it, and a quiesce meets traffic
-  logic region_owned_q;
+  // Reach: line 0 passes from a region to the host and back, a failure poisons a line that
+  // the host waits for, and a quiesce with region requests in flight is followed by re-enable
+  logic [1:0] trip_q;
+  logic [NUM_REGIONS-1:0] failed_q;
+  logic [NUM_LINES-1:0] lost_wait_q;
   logic quiesce_loaded_q;
+  logic quiesce_full_q;
+  logic reenabled_q;
+  logic scenario_owned_q;
+  logic region_owns_line0;
+  logic host_poisoned;
+
+  always_comb begin
+    region_owns_line0 = holds_exclusive[0][NUM_REGIONS-1:0] != '0;
+    host_poisoned = host_dat_out_valid && host_dat_out_ready && host_dat_out.beat == '0
+                    && host_dat_out.poison != '0 && lost_wait_q[host_dat_out.txn_id[0]];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      region_owned_q   <= 1'b0;
+      trip_q <= '0;
+      failed_q <= '0;
+      lost_wait_q <= '0;
       quiesce_loaded_q <= 1'b0;
+      quiesce_full_q <= 1'b0;
+      reenabled_q <= 1'b0;
+      scenario_owned_q <= 1'b0;
     end else begin
-      if (holds[0][0] || holds[0][1]) region_owned_q <= 1'b1;
-      if (quiesce_access && access_q
-          && (line_open != '0 || line_state[QUIESCE_REGION] != {NUM_LINES{LINE_INVALID}}))
-        quiesce_loaded_q <= 1'b1;
+      case (trip_q)
+        2'd0: if (region_owns_line0) trip_q <= 2'd1;
+        2'd1: if (holds[0][HOST_PORT]) trip_q <= 2'd2;
+        2'd2: if (region_owns_line0) trip_q <= 2'd3;
+        default: trip_q <= trip_q;
+      endcase
+
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        failed_q[r] <= region_state[r] == REGION_FAILED;
+        for (int l = 0; l < NUM_LINES; l++) begin
+          if (region_state[r] == REGION_FAILED && !failed_q[r]
+              && line_state[r][l] != LINE_INVALID && line_open[HOST_PORT][l])
+            lost_wait_q[l] <= 1'b1;
+        end
+      end
+
+      if (quiesce_written) begin
+        quiesce_loaded_q <= line_open[QUIESCE_REGION] != '0;
+        quiesce_full_q <= line_open[QUIESCE_REGION] == '1
+                          && line_state[QUIESCE_REGION] != {NUM_LINES{LINE_INVALID}};
+      end
+      if (sw_q == SW_REENABLE && access_q && quiesce_loaded_q) reenabled_q <= 1'b1;
+      if (holds_exclusive[0][0]) scenario_owned_q <= 1'b1;
     end
+  end
+
+  // Choices. Prompt neighbours are always ready, and only regions may hang.
+  always_comb begin
+    host_choice = host_choice_i;
+    region_choice = region_choice_i;
+    memory_choice = memory_choice_i;
+    quiesce_choice = quiesce_choice_i;
+    host_choice.hang = 1'b0;
+    for (int r = 0; r < NUM_REGIONS; r++) region_choice[r].hang = HANG && region_choice_i[r].hang;
+    {memory_choice.r_error, memory_choice.r_poison, memory_choice.b_error} &= {3{MEMORY_ERRORS}};
+    if (PROMPT) begin
+      {host_choice.snp_ready, host_choice.rsp_ready, host_choice.dat_ready} = '1;
+      for (int r = 0; r < NUM_REGIONS; r++)
+      {region_choice[r].snp_ready, region_choice[r].rsp_ready, region_choice[r].dat_ready} = '1;
+      {memory_choice.ar_ready, memory_choice.r_go, memory_choice.aw_ready, memory_choice.w_ready,
+       memory_choice.b_go} = '1;
+    end
+
+    // Directed scenarios pick the requests from the line states, which any free run can also do
+    if (SCENARIO != 0) begin
+      {host_choice.store_go, host_choice.beat_swap} = '0;
+      for (int r = 0; r < NUM_REGIONS; r++)
+      {region_choice[r].store_go, region_choice[r].beat_swap} = '0;
+    end
+    case (SCENARIO)
+      SCENARIO_TRIP: begin
+        region_choice[0].req_go = line_state[0][0] == LINE_INVALID && trip_q != 2'd1;
+        {region_choice[0].req_line, region_choice[0].req_kind} = 2'b00;
+        host_choice.req_go = trip_q == 2'd1 && line_state[HOST_PORT][0] == LINE_INVALID;
+        {host_choice.req_line, host_choice.req_kind} = 2'b00;
+      end
+      SCENARIO_FAILURE: begin
+        region_choice[1].req_go = line_state[1][0] == LINE_INVALID;
+        {region_choice[1].req_line, region_choice[1].req_kind} = 2'b00;
+        region_choice[1].hang = HANG && line_open[HOST_PORT][0];
+        host_choice.req_go = holds_exclusive[0][1];
+        {host_choice.req_line, host_choice.req_kind} = 2'b00;
+      end
+      SCENARIO_QUIESCE: begin
+        region_choice[0].req_go = 1'b1;
+        region_choice[0].req_line = scenario_owned_q && line_open[0][0];
+        region_choice[0].req_kind = scenario_owned_q && !line_open[0][0];
+        quiesce_choice = sw_q == SW_RUN ? line_open[0] == '1 : 1'b1;
+      end
+      default: ;
+    endcase
   end
 
   // Properties
@@ -519,21 +622,24 @@ module cha_formal_top
       c_host_holds : cover (holds[0][HOST_PORT] || holds[1][HOST_PORT]);
       c_region_open : cover (line_open[0] != '0 && line_open[1] != '0);
 `endif
-`ifdef CHA_COVER
-      c_region_owns : cover (holds[0][0]);
-      c_quiesce_recall : cover (quiesce_sent_q && holds[0][QUIESCE_REGION]);
-      c_wait_16 : cover (longest_wait >= 16);
+`ifdef CHA_COVER_TRIP
+      c_trip_region : cover (trip_q == 2'd1);
+      c_trip_host : cover (trip_q == 2'd2);
+      c_line_round_trip : cover (trip_q == 2'd3);
 `endif
-`ifdef CHA_COVER_DEEP
-      c_recall_data :
-      cover (region_rsp_in_valid[0] && region_rsp_in_ready[0]
-             && region_rsp_in[0].opcode == RSP_SNP_ACK_DATA);
-      c_host_after_region : cover (line_grant[HOST_PORT][0] && region_owned_q);
-      c_region_failed :
-      cover (region_state[1] == REGION_FAILED && line_state[1] != {NUM_LINES{LINE_INVALID}});
-      c_poison_grant :
-      cover (host_dat_out_valid && host_dat_out_ready && host_dat_out.poison != '0);
-      c_quiesce_loaded : cover (irq && quiesce_loaded_q);
+`ifdef CHA_COVER_FAILURE
+      c_failure_poison : cover (host_poisoned);
+`endif
+`ifdef CHA_COVER_QUIESCE
+      c_scenario_owned : cover (scenario_owned_q);
+      c_scenario_first : cover (scenario_owned_q && line_open[QUIESCE_REGION][0]);
+      c_scenario_both : cover (line_open[QUIESCE_REGION] == '1);
+      c_scenario_command : cover (quiesce_written);
+      c_quiesce_full :
+      cover (quiesce_written && line_open[QUIESCE_REGION] == '1
+             && line_state[QUIESCE_REGION] != {NUM_LINES{LINE_INVALID}});
+      c_quiesce_full_done : cover (quiesce_full_q && irq);
+      c_quiesce_reenable : cover (reenabled_q && region_state[QUIESCE_REGION] == REGION_ACTIVE);
 `endif
 `ifdef CHA_PROVE_ONE_OWNER
       a_one_owner : assert (owner_ok == '1);
@@ -546,9 +652,12 @@ module cha_formal_top
 `endif
 `ifdef CHA_PROVE_RESPONSE_BOUND
       a_response_bound : assert (response_prompt);
+      a_settled : assert (settled);
 `endif
 `ifdef CHA_PROVE_QUIESCE
       a_quiesce_bound : assert (quiesce_live);
+`endif
+`ifdef CHA_PROVE_DRAINED
       a_quiesce_drained : assert (quiesce_clean);
 `endif
     end

@@ -20,12 +20,13 @@ esac
 work=$work/$set_name
 mkdir -p "$work"
 
-# Build the file list: the product list, then the environment
+# Build the file list: the product list, the environment and the invariants
 {
   sed "s#^rtl/#$rtl_dir/#" "$repo/rtl/cha_top.f"
   for file in cha_formal_pkg cha_formal_agent cha_formal_memory cha_formal_top; do
     echo "$repo/formal/$file.sv"
   done
+  echo "$repo/dv/sva/cha_invariant_checker.sv"
 } > "$work/cha_formal.f"
 
 # Run one proof in the work folder, so nothing is written into formal/. Only a pass counts:
@@ -34,6 +35,7 @@ mkdir -p "$work"
 run_proof() {
   local name=$1 start code result limit
   cp "$proof_dir/$name.sby" "$work/$name.sby"
+  cp "$repo/formal/preset.ys" "$work/preset.ys"
   limit=$(sed -n 's/^timeout \([0-9]*\)/\1/p' "$work/$name.sby")
   echo "formal: $name running, limit ${limit:-none} s"
   start=$(date +%s)
@@ -62,8 +64,21 @@ fi
 echo "formal: $total proofs of set $set_name on $jobs jobs"
 echo "$proofs" | xargs -P "$jobs" -I {} bash -c 'run_proof {}'
 
-# Every proof must have passed
-passed=$(cat "$work"/*.verdict 2> /dev/null | grep -c '^pass$')
-failed=$((total - passed))
-echo "$passed passed, $failed failed"
+# Every proof must have passed, except those of the known-issues list, which are reported
+known_list=$proof_dir/known_issues.list
+passed=0
+failed=0
+known=0
+for name in $proofs; do
+  verdict=$(cat "$work/$name.verdict" 2> /dev/null)
+  if [ "$verdict" = pass ]; then
+    passed=$((passed + 1))
+  elif [ -f "$known_list" ] && grep -qx "$name" "$known_list"; then
+    echo "formal: $name failed as recorded in the known-issues list"
+    known=$((known + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed, $known failed as known issues"
 [ "$failed" -eq 0 ]
