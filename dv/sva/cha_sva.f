@@ -9,5 +9,6 @@ dv/sva/cha_snoop_engine_checker.sv
 dv/sva/cha_snoop_filter_checker.sv
 dv/sva/cha_top_checker.sv
 dv/sva/cha_tracker_checker.sv
+dv/sva/cha_invariant_checker.sv
 dv/sva/cha_proof_checker.sv
 dv/sva/cha_coverage.sv
