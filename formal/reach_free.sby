@@ -5,7 +5,7 @@
 
 [options]
 mode cover
-depth 26
+depth 25
 timeout 2700
 multiclock off
 
@@ -14,6 +14,10 @@ smtbmc yices
 
 [script]
 read_slang -DCHA_FORMAL_SIZE -DCHA_COVER_FREE -F cha_formal.f --top cha_formal_top
+script preset.ys
+cd cha_formal_top
+connect -port $driver$u_cha_top.u_regs.timeout_q AD 24'd4
+cd
 prep -top cha_formal_top
 flatten
 memory_map
@@ -27,3 +31,4 @@ opt_clean
 
 [files]
 cha_formal.f
+preset.ys

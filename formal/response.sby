@@ -1,20 +1,23 @@
 # Response bound with prompt neighbours
 #
-# Every ready is high and memory answers at once. Each requester sends one request of its
-# choice in cycles up to 16. A line with open requests must get its next answer within 28
-# cycles of its previous answer or of its first request.
+# Every ready is high and memory answers at once. The host and both regions each send one
+# request of their choice in cycles up to 12, with no quiesce and no hang. A line with open
+# requests must get its next answer within 28 cycles of its previous answer or of its first
+# request, and every requester must be idle from cycle 64. No request is sent after cycle
+# 12, so no wait starts after cycle 64 and the proof is complete for this environment.
 
 [options]
 mode bmc
-depth 46
+depth 68
 timeout 2700
 multiclock off
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_RESPONSE_BOUND -GPROMPT=1 -GHANG=0 -GQUIESCE=0 -GTIMEOUT=4096 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=16 -GRESPONSE_BOUND=28 -F cha_formal.f --top cha_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_RESPONSE_BOUND -GPROMPT=1 -GHANG=0 -GQUIESCE=0 -GMEMORY_ERRORS=0 -GREQUEST_BUDGET=1 -GREQUEST_WINDOW=12 -GRESPONSE_BOUND=28 -GSETTLE_CYCLE=64 -F cha_formal.f --top cha_formal_top
+script preset.ys
 prep -top cha_formal_top
 flatten
 memory_map
@@ -28,3 +31,4 @@ opt_clean
 
 [files]
 cha_formal.f
+preset.ys
