@@ -429,9 +429,12 @@ Formal properties
 -----------------
 
 ``make formal`` checks the proof properties with SymbiYosys at the formal size:
-two regions, four trackers (one of them kept for the victim), a 4-set by 2-way
-filter and two line addresses. Both lines fall in one set, so the filter never
-makes a victim at this size, and the victim races are left to the directed cases.
+two regions, four trackers, a 4-set by 2-way filter and two line addresses. Both
+lines fall in one set, so the filter never makes a victim at this size, and the
+victim races are left to the directed cases.
+
+Environment
+~~~~~~~~~~~
 
 The environment in ``formal/`` drives every port of ``cha_top``. Each requester is
 a model that keeps its own state of both lines and sends only requests that are
@@ -439,22 +442,37 @@ legal for that state: the host with MESI rules, a region within its credits and
 with its current epoch, and at most one open request per line and requester. A
 store turns an exclusive line dirty. Snoops and recalls are answered as the
 interface specification requires, with the data of a dirty line in either beat
-order. Software opens window 0 of both regions over every line and enables them,
-so region 0 is active from cycle 6 after reset and region 1 from cycle 12. It
-then writes the region timeout and the interrupt enables, and the setup ends in
-cycle 16. Each proof fixes the remaining choices:
+order. Memory answers reads in order. It may answer any read beat with an RRESP
+error or with RPOISON set and any write with a BRESP error, and it holds a
+stalled beat unchanged.
+
+The proofs start from a formal-only preset. The proof script gives the window
+registers of both regions (window 0 over every line) and the interrupt enables
+the reset values that software would write first, and the 4-cycle region timeout
+where regions may hang. The product RTL is unchanged, and only those reset values
+differ in the proof's netlist. Software then enables both regions through the
+register port, so region 0 is active from cycle 2 and region 1 from cycle 4, and
+the filter has cleared its sets by cycle 4. Afterwards software may quiesce
+region 0 in any cycle, and once region 0 is isolated it may clear the interrupt
+and enable the region again, any number of times. Each proof fixes the remaining
+choices:
 
 * the readies of the requesters and of memory are free in every cycle, or always
-  high with memory answering at once (prompt neighbours);
-* a region may stop answering at any cycle, for good, with a 4-cycle timeout;
-* software may quiesce region 0 once;
-* requests may be limited to one per requester, sent by a given cycle.
+  high with memory answering at once and without errors (prompt neighbours);
+* a region may stop answering at any cycle, for good;
+* requests and stores may be limited to a budget per requester and to the cycles
+  up to a given one (the request window);
+* a reach proof may pick each request from the line states, which a free run can
+  also do, so its trace is a run of the free environment.
 
 A line is held by a requester as the requester's own state says. A region that is
 failed, or isolated after it was enabled, holds nothing, because the home has
 taken its lines back (with poison where they were lost), and its answers are no
 longer checked. The region state from region control is the only signal that the
 environment reads inside the design.
+
+Properties
+~~~~~~~~~~
 
 The properties are stated at the ports:
 
@@ -470,97 +488,129 @@ The properties are stated at the ports:
 * Response bound: with prompt neighbours, a line that has open requests gets its
   next answer within 28 cycles of the previous answer on that line or of its
   first request.
-* Quiesce bound: the quiesce-done interrupt rises within 40 cycles of the command
-  for an idle region, and the region then holds no line and has no open request.
-  A region with a read-own in flight at the command needs more than 40 cycles,
-  because the walk recalls the line after the read-own ends, so the deep set
-  checks 56 cycles for a region with one request in flight.
+* Quiesce bound: with prompt neighbours, the quiesce-done interrupt rises within
+  the bound that the interface specification (Quiesce) states for the formal
+  sizes, also for a region with both credits' requests in flight at the command
+  and a line to recall.
+* Quiesce drained: when the quiesce-done interrupt rises, the region holds no
+  line and has no open request.
+
+The invariants in ``cha_invariant_checker`` are checked with them in every proof
+and in every simulation: a free tracker entry holds no state, each snoop, read
+and write of an entry is either waiting to issue or issued, a waiting entry is on
+its line's list, an outstanding snoop belongs to a tracker that waits for it on
+the same port, such a tracker has the snoop outstanding or its end on the way, a
+snoop ends once, the filter clear runs once, and credits return only to an active
+region.
+
+Proofs
+~~~~~~
+
+A bounded proof's depth counts the two reset cycles, so a depth of ``d`` checks
+cycles 0 to ``d - 3`` after reset. Run times are from start to verdict, including
+the model build, with three proofs at a time on a shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 44 24 16
+   :widths: 18 36 26 20
 
    * - Proof
-     - Environment
-     - Checked in every cycle
-     - Depth (cycles after reset)
+     - Environment and method
+     - Checked
+     - Result and run time
    * - ``safety``
-     - free requesters, free readies, regions may hang, quiesce at any cycle
-     - one owner, inclusion, exactly one answer
-     - 23
-   * - ``safety_prompt``
-     - prompt neighbours, one request per requester by cycle 16, quiesce at any cycle
-     - one owner, inclusion, exactly one answer
-     - 29
+     - free environment, bounded model check (ABC ``bmc3``), depth 26
+     - one owner, inclusion, exactly one answer, invariants, cycles 0 to 23
+     - pass, @@T_SAFETY@@
    * - ``response``
-     - prompt neighbours, one request per requester by cycle 16
-     - response bound
-     - 43
-   * - ``quiesce_idle``
-     - prompt neighbours, no requests, quiesce written in cycle 17 or 18
-     - quiesce bound of 40 cycles
-     - 59
-   * - ``reach_free``, ``reach``
-     - as ``safety`` and ``safety_prompt``
-     - cover points
-     - 23 and 29
+     - prompt neighbours, one request per requester by cycle 8, bounded model check (ABC ``bmc3``), depth 34
+     - response bound, invariants, cycles 0 to 31
+     - pass, @@T_RESPONSE@@
+   * - ``quiesce_drained``
+     - prompt neighbours, region 0 alone with up to three requests and the quiesce by cycle 28, bounded model check (Yices), depth 26
+     - quiesce drained, invariants
+     - fails in cycle 20, a known issue, @@T_DRAINED@@
+   * - ``quiesce`` (deep)
+     - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (Yices), depth 118, complete for this environment
+     - quiesce bound of 80 cycles, invariants, cycles 0 to 115
+     - @@R_QUIESCE@@
+   * - ``quiesce_free`` (deep)
+     - prompt neighbours, region 0 alone with up to three requests of its choice and the quiesce by cycle 28, bounded model check (Yices), depth 114
+     - quiesce bound of 80 cycles, invariants, cycles 0 to 111
+     - @@R_QUIESCE_FREE@@
+   * - ``safety_pdr`` (deep)
+     - free environment, PDR (ABC ``pdr``), 3,600 s limit
+     - one owner, inclusion, exactly one answer, invariants, unbounded
+     - @@R_PDR@@
+   * - ``safety_induction`` (deep)
+     - free environment, k-induction of length 12 (Yices)
+     - one owner, inclusion, exactly one answer, invariants, unbounded
+     - @@R_IND@@
 
-Every proof passes in ``make formal``, which took 9 minutes on a shared 8-core
-machine with ``FORMAL_JOBS=6``. The run times of each proof were:
+The ``quiesce`` proof of the deep set is complete for its environment. The
+command is written by cycle 34 and each deadline falls by cycle 115, so the depth
+checks every quiesce of every run to its deadline. Its runs hold an idle region, a
+region with one request in flight, and a region with a request in flight on each
+credit and line 0 still owned, but only for that one sequence of requests.
+``quiesce_free`` lets region 0 choose its requests and did not finish.
+
+``safety`` reaches cycle 23 of the free environment, the first cycle in which the
+host can hold a line, and no region holds a line within its depth, so it checks
+the first grant only. Each further cycle roughly doubles its run time, which keeps
+a bounded proof of the free environment near this depth. ``response`` reaches
+cycle 31, which holds the first answer to a request sent early but no wait behind
+a handover, so the response bound is not proved for a line that changes hands.
+
+Two unbounded methods were tried on the free environment, and neither closed.
+@@PDR_TEXT@@ k-induction of length 12 (``safety_induction``) fails its induction
+step on exactly one answer. The step starts from a state that reset cannot reach,
+in which the home still holds a data answer for a host request that has already
+been answered. To exclude such states, invariants must tie the ingress stages,
+the tracker entries, the response unit's queues and the data buffer to the
+requesters' open requests, and these are not written.
+
+The ``quiesce_drained`` proof fails on the design. Software quiesces an idle
+region 0 in cycle 6. In cycle 17, the cycle in which the drain ends, region 0
+sends a request with a credit it still holds. The region is isolated in cycle 18
+while the request is still in its ingress FIFO, the request enters a tracker in
+cycle 19, and the quiesce-done interrupt rises in cycle 19 with the request open.
+The interface specification (Quiesce) requires that the home takes and answers
+such a request and isolates the region only once its ingress FIFO holds none of
+its requests. The simulation form of this property did not find it, because no
+test sends a request in exactly that cycle.
+
+Reach
+~~~~~
+
+Each reach proof is a cover run that must reach every cover point in its
+environment. A cover point that cannot be reached is a fault of the environment.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 20 50 30
 
    * - Proof
-     - Solver time
-     - Start to verdict
-   * - ``safety``
-     - 130 s
-     - 321 s
-   * - ``safety_prompt``
-     - 357 s
-     - 561 s
-   * - ``response``
-     - 260 s
-     - 462 s
-   * - ``quiesce_idle``
-     - 70 s
-     - 219 s
-   * - ``reach``
-     - 105 s
-     - 282 s
+     - Cover points
+     - Reached in cycle
    * - ``reach_free``
-     - 56 s
-     - 190 s
+     - free environment of ``safety``: region 0 has requests open on both lines, and the host holds a line
+     - 8 and 23
+   * - ``reach_trip``
+     - prompt neighbours: region 0 owns line 0, the host then holds it, and region 0 owns it again
+     - 25, 49 and 73
+   * - ``reach_failure``
+     - prompt neighbours and a 4-cycle timeout: region 1 owns line 0 and stops answering once the host's read of the line is in, fails, and the host receives the line poisoned
+     - 55
+   * - ``reach_quiesce``
+     - prompt neighbours: region 0 owns line 0, has a write-partial of line 0 and then also a read-own of line 1 in flight, is quiesced with both in flight and line 0 owned, raises the quiesce-done interrupt, and is enabled again and active
+     - 25, 26, 27, 29 (the command), 98 (the interrupt) and 102
 
-Every proof is a bounded model check from reset, so nothing is proved beyond its
-depth, and no proof is unbounded. Induction on the one-owner property fails at a
-depth of 4, because it starts from states that reset cannot reach, so it would
-need invariants on the tracker, filter and snoop engine state that are not
-written. The quiesce proof reaches the deadline of every quiesce it allows. The
-response proof checks every wait that starts by cycle 15, which includes the first
-answer on each line, and the later waits on a line only up to its depth.
-
-The cover points show what the depths reach. With free neighbours, region 0 has
-requests open on both lines in cycle 16 and the host first holds a line in cycle
-23, the last cycle of ``safety``, so that proof checks the first grants only. With
-prompt neighbours, a line has waited 16 cycles for its answer in cycle 22, and
-region 0 owns line 0 and is quiesced while it owns it in cycle 27. A handover of
-an owned line to another requester, a region failure and a quiesce with the host
-and both regions in flight are beyond the depths of continuous integration.
-
-``make formal-deep`` runs longer proofs, which are not part of continuous
-integration: ``quiesce_request`` (region 0 with one request by cycle 18, the 56-cycle
-quiesce bound, to cycle 75), ``safety_prompt_deep`` (as ``safety_prompt``, to cycle 53),
-``safety_hang`` (prompt neighbours with hanging regions and a 4-cycle timeout, to
-cycle 43), ``quiesce_traffic`` (the host and both regions with a request in flight
-and a 96-cycle quiesce bound, to cycle 115) and ``reach_deep`` (a recall answered
-with data, the host granted a line that a region owned, a failed region holding a
-line, poisoned data to the host and a quiesce completed with traffic, to cycle
-53). None of them has been run to completion on the current design, so their run
-times and verdicts are not known. ``quiesce_request`` had checked 64 of its 78
-cycles without a failure after 15 minutes.
+The traces show that the environments reach these cases, and each is a run of the
+free environment. The handover, the failure and the loaded quiesce all lie far
+beyond cycle 23, so ``safety`` does not check them, and neither does any other
+proof of one owner, inclusion or exactly one answer. Only the deep ``quiesce``
+proof checks the loaded quiesce, and only for its bound. Simulation checks all
+three.
 
 Each property also runs as a concurrent assertion in every top-level simulation:
 
@@ -583,9 +633,12 @@ Each property also runs as a concurrent assertion in every top-level simulation:
    * - Response bound
      - ``a_response_bound`` (``cha_proof_checker``)
      - a line with open requests gets its next answer within 64 cycles of the home's own work, which counts only cycles in which no requester or memory owes the home a message, no transfer that the home offers is stalled and no request is answered
-   * - Quiesce bound
+   * - Quiesce bound and quiesce drained
      - ``a_quiesce_bound``, ``a_quiesce_drained`` (``cha_top_checker``)
      - the drain limit of the interface specification (6,000 cycles for up to 2,048 lines), and no line held at isolation
+   * - Invariants
+     - the assertions of ``cha_invariant_checker``
+     - the same expressions as in the proofs, at both sizes
 
 The simulation forms differ from the proofs where the testbench differs from the
 proof environment. The testbench neighbours are not prompt, so the response bound

@@ -12,6 +12,7 @@ module cha_formal_agent
     input logic              rst_n,
     input cha_agent_choice_t choice_i,
     input logic              requests_enabled_i,
+    input logic              stores_enabled_i,
     // The region is failed or isolated, so the home ignores it
     input logic              gone_i,
     input cha_epoch_t        epoch_i,
@@ -132,7 +133,7 @@ module cha_formal_agent
                              : credit_count_q != '0 && epoch_i == epoch_q);
 
   // Stores go only to a line with no request in flight
-  assign store = choice_i.store_go && !frozen && state_q[choice_i.store_line] == LINE_EXCLUSIVE
+  assign store = choice_i.store_go && stores_enabled_i && !frozen && state_q[choice_i.store_line] == LINE_EXCLUSIVE
                  && !open_q[choice_i.store_line]
                  && !(req_pending_q && req_q.txn_id[0] == choice_i.store_line)
                  && !(issue && choice_i.req_line == choice_i.store_line)

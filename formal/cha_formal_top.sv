@@ -46,6 +46,7 @@ module cha_formal_top
   localparam int unsigned SCENARIO_TRIP = 1;
   localparam int unsigned SCENARIO_FAILURE = 2;
   localparam int unsigned SCENARIO_QUIESCE = 3;
+  localparam int unsigned SCENARIO_QUIESCE_FREE = 4;
 
   // Reset for the first two cycles; the only state with an initial value
   logic [1:0] reset_count_q = '0;
@@ -297,6 +298,7 @@ module cha_formal_top
   // Requests sent per requester, for the budget
   logic [NUM_PORTS-1:0][BUDGET_W-1:0] requests_q;
   logic [NUM_PORTS-1:0] requests_enabled;
+  logic stores_enabled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,6 +317,9 @@ module cha_formal_top
                           && (REQUEST_BUDGET == 0 || int'(requests_q[p]) < REQUEST_BUDGET)
                           && (REQUEST_WINDOW == 0 || int'(cycle_q) <= REQUEST_WINDOW);
   end
+
+  // Stores into owned lines stop with the request window, so a windowed run settles
+  assign stores_enabled = REQUEST_WINDOW == 0 || int'(cycle_q) <= REQUEST_WINDOW;
 
   // Choices, set below the reach tracking
   cha_agent_choice_t host_choice;
@@ -339,6 +344,7 @@ module cha_formal_top
       .rst_n             (rst_n),
       .choice_i          (host_choice),
       .requests_enabled_i(requests_enabled[HOST_PORT]),
+      .stores_enabled_i  (stores_enabled),
       .gone_i            (1'b0),
       .epoch_i           ('0),
       .credit_i          (1'b0),
@@ -376,6 +382,7 @@ module cha_formal_top
         .rst_n             (rst_n),
         .choice_i          (region_choice[r]),
         .requests_enabled_i(requests_enabled[r]),
+        .stores_enabled_i  (stores_enabled),
         .gone_i            (region_gone[r]),
         .epoch_i           (region_epoch[r]),
         .credit_i          (region_credit[r]),
@@ -586,7 +593,7 @@ module cha_formal_top
     end
 
     // Directed scenarios pick the requests from the line states, which any free run can also do
-    if (SCENARIO != 0) begin
+    if (SCENARIO != 0 && SCENARIO != SCENARIO_QUIESCE_FREE) begin
       {host_choice.store_go, host_choice.beat_swap} = '0;
       for (int r = 0; r < NUM_REGIONS; r++)
       {region_choice[r].store_go, region_choice[r].beat_swap} = '0;
@@ -610,6 +617,11 @@ module cha_formal_top
         region_choice[0].req_line = scenario_owned_q && line_open[0][0];
         region_choice[0].req_kind = scenario_owned_q && !line_open[0][0];
         quiesce_choice = sw_q == SW_RUN ? line_open[0] == '1 : 1'b1;
+      end
+      SCENARIO_QUIESCE_FREE: begin
+        region_choice[0].req_go   = 1'b1;
+        region_choice[0].req_line = scenario_owned_q && line_open[0][0];
+        region_choice[0].req_kind = scenario_owned_q && !line_open[0][0];
       end
       default: ;
     endcase

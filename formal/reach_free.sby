@@ -5,7 +5,7 @@
 
 [options]
 mode cover
-depth 25
+depth 26
 timeout 2700
 multiclock off
 

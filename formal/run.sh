@@ -52,7 +52,7 @@ run_proof() {
   fi
 }
 export -f run_proof
-export proof_dir work
+export proof_dir work repo
 
 rm -f "$work"/*.verdict
 proofs=$(ls "$proof_dir"/*.sby 2> /dev/null | xargs -r -n 1 basename | sed 's/\.sby$//')

@@ -9,7 +9,7 @@
 
 [options]
 mode bmc
-depth 25
+depth 26
 timeout 2700
 multiclock off
 

@@ -1,12 +1,12 @@
 # Safety with free requesters, unbounded
 #
 # The environment of safety.sby. PDR searches for an inductive strengthening of one owner,
-# inclusion, exactly one answer and the invariants, which would prove them in every
-# reachable state.
+# inclusion, exactly one answer and each invariant, which would prove them in every
+# reachable state. It works on each assertion in turn and reports those it proves.
 
 [options]
 mode prove
-timeout 5400
+timeout 3600
 multiclock off
 
 [engines]

@@ -1,0 +1,33 @@
+# Quiesce bound with free region requests
+#
+# Every ready is high and memory answers at once. Region 0 sends up to three requests of
+# its choice in cycles up to 28, and software may quiesce region 0 in any cycle up to 28.
+# The quiesce-done interrupt must rise within 80 cycles of the command. The command is
+# written by cycle 30, so every deadline falls within the depth.
+
+[options]
+mode bmc
+depth 114
+timeout 1800
+multiclock off
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GMEMORY_ERRORS=0 -GREENABLE=0 -GREQUESTERS=3'b001 -GREQUEST_BUDGET=3 -GREQUEST_WINDOW=28 -GQUIESCE_WINDOW=28 -GQUIESCE_BOUND=80 -F cha_formal.f --top cha_formal_top
+script preset.ys
+prep -top cha_formal_top
+flatten
+memory_map
+opt -fast
+splitcells
+splitnets -driver
+opt_clean
+select -set coi t:$check t:$assert t:$assume %u %u %ci*
+delete @coi %n
+opt_clean
+
+[files]
+cha_formal.f
+preset.ys

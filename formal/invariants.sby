@@ -1,33 +1,0 @@
-# Invariants of the units, unbounded
-#
-# The free environment of safety.sby. PDR proves the invariants of the bound invariant
-# checker in every reachable state.
-
-[options]
-mode prove
-timeout 2700
-multiclock off
-
-[engines]
-abc pdr
-
-[script]
-read_slang -DCHA_FORMAL_SIZE -F cha_formal.f --top cha_formal_top
-script preset.ys
-cd cha_formal_top
-connect -port $driver$u_cha_top.u_regs.timeout_q AD 24'd4
-cd
-prep -top cha_formal_top
-flatten
-memory_map
-opt -fast
-splitcells
-splitnets -driver
-opt_clean
-select -set coi t:$check t:$assert t:$assume %u %u %ci*
-delete @coi %n
-opt_clean
-
-[files]
-cha_formal.f
-preset.ys
