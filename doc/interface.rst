@@ -1376,11 +1376,12 @@ round to that set. A timeout of one region while another is mid-drain fails the
 first and leaves the other's drain running.
 
 At the formal sizes, with every requester answering at once and memory answering
-in the cycle after each request, ``irq_o`` rises within 80 cycles of the access
-phase of the ``CMD`` quiesce write, with the quiesce-done interrupt enabled. This
-holds for an idle region and for a region that has a request in flight on each of
-its credits at the command and owns a line that must be recalled. The formal proof
-``quiesce`` of ``make formal-deep`` checks it.
+in the cycle after each request, ``irq_o`` must rise within 80 cycles of the
+access phase of the ``CMD`` quiesce write, with the quiesce-done interrupt
+enabled. This applies to an idle region and to a region that has a request in flight on each of
+its credits at the command and owns a line that must be recalled. The proof
+``quiesce`` of ``make formal-deep`` is written for this bound, and the test plan
+(Formal properties) gives its status.
 
 Epoch wraparound
 ~~~~~~~~~~~~~~~~

@@ -531,7 +531,12 @@ Proofs
 
 A bounded proof's depth counts the two reset cycles, so a depth of ``d`` checks
 cycles 0 to ``d - 3`` after reset. Run times are from start to verdict, including
-the model build, with three proofs at a time on a shared 8-core machine.
+the model build, on a shared 8-core machine with at most three proofs at a time.
+``make formal`` runs the first three proofs and the four reach proofs, which
+took 1,526 s in all with ``FORMAL_JOBS=1``. With one job a proof its wall time
+is that of ``safety``, the longest. ``make formal-deep`` runs the rest, and a
+proof of either set that fails is counted as a failure unless its set's
+``known_issues.list`` names it.
 
 .. list-table::
    :header-rows: 1
@@ -544,15 +549,15 @@ the model build, with three proofs at a time on a shared 8-core machine.
    * - ``safety``
      - free environment, bounded model check (ABC ``bmc3``), depth 26
      - one owner, inclusion, exactly one answer, invariants, cycles 0 to 23
-     - pass, @@T_SAFETY@@
+     - pass, 360 s
    * - ``response``
      - prompt neighbours, one request per requester by cycle 8, bounded model check (ABC ``bmc3``), depth 34
      - response bound, invariants, cycles 0 to 31
-     - pass, @@T_RESPONSE@@
+     - pass, 284 s
    * - ``quiesce_drained``
      - prompt neighbours, region 0 alone with up to three requests and the quiesce by cycle 28, bounded model check (Yices), depth 26
      - quiesce drained, invariants
-     - fails in cycle 20, a known issue, @@T_DRAINED@@
+     - fails in cycle 20 (known issue), 83 s
    * - ``quiesce`` (deep)
      - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (Yices), depth 118, complete for this environment
      - quiesce bound of 80 cycles, invariants, cycles 0 to 115
@@ -562,13 +567,13 @@ the model build, with three proofs at a time on a shared 8-core machine.
      - quiesce bound of 80 cycles, invariants, cycles 0 to 111
      - @@R_QUIESCE_FREE@@
    * - ``safety_pdr`` (deep)
-     - free environment, PDR (ABC ``pdr``), 3,600 s limit
+     - free environment, PDR (ABC ``pdr``), 2,400 s limit
      - one owner, inclusion, exactly one answer, invariants, unbounded
-     - @@R_PDR@@
+     - 14 invariants proved, none of the three properties; stopped by hand after 750 s (known issue)
    * - ``safety_induction`` (deep)
      - free environment, k-induction of length 12 (Yices)
      - one owner, inclusion, exactly one answer, invariants, unbounded
-     - @@R_IND@@
+     - induction step fails on exactly one answer (known issue), 97 s
 
 The ``quiesce`` proof of the deep set is complete for its environment. The
 command is written by cycle 34 and each deadline falls by cycle 115, so the depth
@@ -585,7 +590,15 @@ cycle 31, which holds the first answer to a request sent early but no wait behin
 a handover, so the response bound is not proved for a line that changes hands.
 
 Two unbounded methods were tried on the free environment, and neither closed.
-@@PDR_TEXT@@ k-induction of length 12 (``safety_induction``) fails its induction
+PDR (``safety_pdr``) works on each assertion in turn. On the final design it was
+stopped by hand after 750 s, short of its limit, with 14 of the 35 invariant
+assertions proved in every reachable state: the filter clear, the credit refill of
+region 1, and for each tracker entry that reads are waiting or issued, that a
+waiting entry is listed and that a tracker waiting for a snoop has it outstanding
+or its end on the way. It proved none of one owner, inclusion and exactly one
+answer. Two earlier runs did no better on those three: one on the design before
+the last merge proved 18 invariants in 22 minutes, and one on the environment
+before the preset start proved nothing in 41 minutes. k-induction of length 12 (``safety_induction``) fails its induction
 step on exactly one answer. The step starts from a state that reset cannot reach,
 in which the home still holds a data answer for a host request that has already
 been answered. To exclude such states, invariants must tie the ingress stages,

@@ -8,7 +8,7 @@
 [options]
 mode bmc
 depth 114
-timeout 1800
+timeout 1200
 multiclock off
 
 [engines]

@@ -6,7 +6,7 @@
 
 [options]
 mode prove
-timeout 3600
+timeout 2400
 multiclock off
 
 [engines]
