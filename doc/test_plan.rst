@@ -532,9 +532,9 @@ Proofs
 A bounded proof's depth counts the two reset cycles, so a depth of ``d`` checks
 cycles 0 to ``d - 3`` after reset. Run times are from start to verdict, including
 the model build, on a shared 8-core machine with at most three proofs at a time.
-``make formal`` runs the first three proofs and the four reach proofs, which
-took 1,526 s in all with ``FORMAL_JOBS=1``. With one job a proof its wall time
-is that of ``safety``, the longest. ``make formal-deep`` runs the rest, and a
+``make formal`` runs the first four proofs and the four reach proofs, which
+took 1,658 s in all with ``FORMAL_JOBS=1`` (``quiesce_idle`` in a separate
+run). With one job a proof its wall time is that of ``safety``, the longest. ``make formal-deep`` runs the rest, and a
 proof of either set that fails is counted as a failure unless its set's
 ``known_issues.list`` names it.
 
@@ -554,6 +554,10 @@ proof of either set that fails is counted as a failure unless its set's
      - prompt neighbours, one request per requester by cycle 8, bounded model check (ABC ``bmc3``), depth 34
      - response bound, invariants, cycles 0 to 31
      - pass, 284 s
+   * - ``quiesce_idle``
+     - prompt neighbours, no requests, the quiesce in any cycle up to 8, bounded model check (Yices), depth 54, complete for this environment
+     - quiesce bound of 40 cycles for an idle region, invariants, cycles 0 to 51
+     - pass, 132 s
    * - ``quiesce_drained``
      - prompt neighbours, region 0 alone with up to three requests and the quiesce by cycle 28, bounded model check (Yices), depth 26
      - quiesce drained, invariants
@@ -561,11 +565,11 @@ proof of either set that fails is counted as a failure unless its set's
    * - ``quiesce`` (deep)
      - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (Yices), depth 118, complete for this environment
      - quiesce bound of 80 cycles, invariants, cycles 0 to 115
-     - @@R_QUIESCE@@
+     - stopped by hand after 41 minutes at cycle 76, before its first deadline, so undecided (known issue)
    * - ``quiesce_free`` (deep)
      - prompt neighbours, region 0 alone with up to three requests of its choice and the quiesce by cycle 28, bounded model check (Yices), depth 114
      - quiesce bound of 80 cycles, invariants, cycles 0 to 111
-     - @@R_QUIESCE_FREE@@
+     - time-out at its 1,200 s limit at cycle 29, before its first deadline, so undecided (known issue)
    * - ``safety_pdr`` (deep)
      - free environment, PDR (ABC ``pdr``), 2,400 s limit
      - one owner, inclusion, exactly one answer, invariants, unbounded
@@ -575,12 +579,17 @@ proof of either set that fails is counted as a failure unless its set's
      - one owner, inclusion, exactly one answer, invariants, unbounded
      - induction step fails on exactly one answer (known issue), 97 s
 
-The ``quiesce`` proof of the deep set is complete for its environment. The
-command is written by cycle 34 and each deadline falls by cycle 115, so the depth
-checks every quiesce of every run to its deadline. Its runs hold an idle region, a
-region with one request in flight, and a region with a request in flight on each
-credit and line 0 still owned, but only for that one sequence of requests.
-``quiesce_free`` lets region 0 choose its requests and did not finish.
+``quiesce_idle`` is complete for its environment: the command is written by
+cycle 10 and each deadline falls by cycle 51, so the depth checks every quiesce of
+every run to its deadline. The ``quiesce`` proof of the deep set is written the
+same way for a loaded region. The command is written by cycle 34 and each
+deadline falls by cycle 115, and its runs hold an idle region, a region with one
+request in flight, and a region with a request in flight on each credit and
+line 0 still owned, for that one sequence of requests. It did not finish, and
+neither did ``quiesce_free``, which lets region 0 choose its requests. The
+earliest deadline of either falls in cycle 87, so neither has checked the
+80-cycle bound at all, and the bound stands unproved. In ``reach_quiesce`` the
+loaded quiesce takes 69 cycles from the command to the interrupt.
 
 ``safety`` reaches cycle 23 of the free environment, the first cycle in which the
 host can hold a line, and no region holds a line within its depth, so it checks
@@ -598,8 +607,9 @@ waiting entry is listed and that a tracker waiting for a snoop has it outstandin
 or its end on the way. It proved none of one owner, inclusion and exactly one
 answer. Two earlier runs did no better on those three: one on the design before
 the last merge proved 18 invariants in 22 minutes, and one on the environment
-before the preset start proved nothing in 41 minutes. k-induction of length 12 (``safety_induction``) fails its induction
-step on exactly one answer. The step starts from a state that reset cannot reach,
+before the preset start proved nothing in 41 minutes. k-induction of length 12
+(``safety_induction``) fails its induction step on exactly one answer. The step
+starts from a state that reset cannot reach,
 in which the home still holds a data answer for a host request that has already
 been answered. To exclude such states, invariants must tie the ingress stages,
 the tracker entries, the response unit's queues and the data buffer to the
@@ -612,8 +622,7 @@ while the request is still in its ingress FIFO, the request enters a tracker in
 cycle 19, and the quiesce-done interrupt rises in cycle 19 with the request open.
 The interface specification (Quiesce) requires that the home takes and answers
 such a request and isolates the region only once its ingress FIFO holds none of
-its requests. The simulation form of this property did not find it, because no
-test sends a request in exactly that cycle.
+its requests. The simulation form of this property has not failed in any test.
 
 Reach
 ~~~~~
