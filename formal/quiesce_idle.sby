@@ -1,13 +1,13 @@
 # Quiesce bound of an idle region
 #
-# Every ready is high and memory answers at once. No requester sends a request, and software
-# orders the quiesce of region 0 in cycle 16 or 17 after reset. The quiesce-done interrupt
-# must rise within 40 cycles of the command, and region 0 must then hold no line and have
-# no open request.
+# Every ready is high and memory answers at once. No requester sends a request, and
+# software quiesces region 0 in a cycle up to 8. The quiesce-done interrupt must rise
+# within 40 cycles of the command, and the command is written by cycle 10, so every
+# deadline falls within the depth.
 
 [options]
 mode bmc
-depth 62
+depth 54
 timeout 2700
 multiclock off
 
@@ -15,7 +15,8 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GQUIESCE=1 -GTIMEOUT=4096 -GREQUESTERS=0 -GQUIESCE_WINDOW=17 -GQUIESCE_BOUND=40 -F cha_formal.f --top cha_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GMEMORY_ERRORS=0 -GREENABLE=0 -GREQUESTERS=3'b000 -GQUIESCE_WINDOW=8 -GQUIESCE_BOUND=40 -F cha_formal.f --top cha_formal_top
+script preset.ys
 prep -top cha_formal_top
 flatten
 memory_map
@@ -29,3 +30,4 @@ opt_clean
 
 [files]
 cha_formal.f
+preset.ys
