@@ -575,8 +575,8 @@ proof of either set that fails is counted as a failure unless its set's
      - pass, 132 s
    * - ``quiesce_drained``
      - prompt neighbours, region 0 alone with up to three requests and the quiesce by cycle 28, bounded model check (Yices), depth 26
-     - quiesce drained, invariants
-     - fails in cycle 20 (known issue), 83 s
+     - quiesce drained, invariants, cycles 0 to 23
+     - pass, 128 s
    * - ``quiesce`` (deep)
      - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (Yices), depth 118, complete for this environment
      - quiesce bound of 80 cycles, invariants, cycles 0 to 115
@@ -630,14 +630,12 @@ been answered. To exclude such states, invariants must tie the ingress stages,
 the tracker entries, the response unit's queues and the data buffer to the
 requesters' open requests, and these are not written.
 
-The ``quiesce_drained`` proof fails on the design. Software quiesces an idle
-region 0 in cycle 6. In cycle 17, the cycle in which the drain ends, region 0
-sends a request with a credit it still holds. The region is isolated in cycle 18
-while the request is still in its ingress FIFO, the request enters a tracker in
-cycle 19, and the quiesce-done interrupt rises in cycle 19 with the request open.
-The interface specification (Quiesce) requires that the home takes and answers
-such a request and isolates the region only once its ingress FIFO holds none of
-its requests. The simulation form of this property has not failed in any test.
+The ``quiesce_drained`` proof found a fault that no simulation had shown. A
+request that region 0 sent with a held credit in the cycle in which its drain
+ended was still in the ingress FIFO when the region was isolated, and it entered
+a tracker after the quiesce-done interrupt. The region idle signal of the ingress
+now also counts a request entering the FIFO in the same cycle, and the proof
+passes.
 
 Reach
 ~~~~~

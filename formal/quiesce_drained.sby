@@ -1,9 +1,8 @@
 # Region drained at the quiesce-done interrupt
 #
 # The environment of the quiesce bound proof (quiesce.sby in the deep set). When the
-# quiesce-done interrupt rises, region 0 must hold no line and have no open request. A
-# request that region 0 sends in the cycle its drain ends is still in the ingress FIFO when
-# the region is isolated, and the proof fails at depth 22 (known issue).
+# quiesce-done interrupt rises, region 0 must hold no line and have no open request,
+# including a request that region 0 sends in the cycle its drain would end.
 
 [options]
 mode bmc

@@ -54,10 +54,10 @@ module cha_ingress
   cha_err_e     [   NUM_PORTS-1:0]               src_error;
   logic         [   NUM_PORTS-1:0]               src_pop;
   logic                                          host_push_ready;
-  // The bound checker reads the host FIFO count, the region pushes and the credits owed
+  logic         [ NUM_REGIONS-1:0]               region_fifo_push;
+  // The bound checker reads the host FIFO count and the credits owed
   // verilator lint_off UNUSEDSIGNAL
   logic         [HOST_COUNT_W-1:0]               host_count;
-  logic         [ NUM_REGIONS-1:0]               region_fifo_push;
   logic         [ NUM_REGIONS-1:0][CREDIT_W-1:0] region_return_owed;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -221,8 +221,9 @@ module cha_ingress
         rcm_ing_window_i[region]
     );
 
-    // Region idle: nothing of it in the FIFO or stage c2
-    assign ing_rcm_idle_o[region] = (region_fifo_count[region] == '0)
+    // Region idle: nothing of it in the FIFO or stage c2, and none entering the FIFO
+    // A push in this cycle counts too, or a quiesce could end with the request still queued.
+    assign ing_rcm_idle_o[region] = (region_fifo_count[region] == '0) && !region_fifo_push[region]
         && !(req_valid_c2_q && (req_c2_q.port == cha_port_t'(region)));
   end
 
