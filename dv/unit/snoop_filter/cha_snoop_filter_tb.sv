@@ -7,7 +7,7 @@ module cha_snoop_filter_tb;
   localparam int unsigned MAX_CYCLES = 400000;
   localparam int unsigned TEST_SETS = (SF_SETS > 4) ? 3 : SF_SETS;
   localparam int unsigned TAGS_PER_SET = SF_WAYS + NUM_VICTIMS + 6;
-  localparam int unsigned TB_TRACKERS = NUM_GENERAL;
+  localparam int unsigned TB_TRACKERS = REQUEST_LIMIT;
   localparam int unsigned INST_BITS = SET_LSB - OFFSET_W;
   localparam logic [INST_BITS-1:0] INSTANCE = INST_BITS'(2);
 
