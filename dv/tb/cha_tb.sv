@@ -759,6 +759,7 @@ module cha_tb;
       "errors": test_errors();
       "hot_lines": test_hot_lines();
       "unexpected_messages": test_unexpected_messages();
+      "early_recall_answer": test_early_recall_answer();
       "mixed_random_all_regions": test_mixed_random_all_regions();
       "quiesce_credit_behind_walk": test_quiesce_credit_behind_walk();
       "reload_stale_response": test_reload_stale_response();

@@ -3,34 +3,34 @@
 module cha_snoop_engine
   import cha_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  logic                                 trk_snp_cmd_valid_i,
-  input  cha_snp_cmd_t                         trk_snp_cmd_i,
-  output logic              [   NUM_PORTS-1:0] snp_trk_port_ready_o,
-  output logic              [   NUM_PORTS-1:0] port_snp_valid_o,
-  input  logic              [   NUM_PORTS-1:0] port_snp_ready_i,
-  output cha_snp_t          [   NUM_PORTS-1:0] port_snp_o,
-  input  logic                                 ing_snp_rsp_valid_q_i,
-  input  cha_ing_rsp_t                         ing_snp_rsp_q_i,
-  input  logic                                 dbuf_snp_beat_valid_q_i,
-  input  cha_trk_t                             dbuf_snp_beat_slot_q_i,
-  input  logic              [      BEAT_W-1:0] dbuf_snp_beat_num_q_i,
-  output logic              [NUM_TRACKERS-1:0] snp_ing_dat_expect_o,
-  output cha_port_t         [NUM_TRACKERS-1:0] snp_ing_dat_port_o,
-  output logic              [NUM_TRACKERS-1:0] snp_trk_done_o,
-  output logic              [NUM_TRACKERS-1:0] snp_trk_dirty_o,
-  output logic              [NUM_TRACKERS-1:0] snp_trk_lost_o,
-  input  logic              [NUM_TRACKERS-1:0] trk_snp_wait_valid_i,
-  input  cha_region_t       [NUM_TRACKERS-1:0] trk_snp_wait_region_i,
-  input  logic              [ NUM_REGIONS-1:0] rsp_snp_stall_i,
-  input  cha_region_state_e [ NUM_REGIONS-1:0] rcm_snp_state_i,
-  input  logic              [   TIMEOUT_W-1:0] reg_snp_timeout_i,
-  input  logic              [NUM_TRACKERS-1:0] trk_snp_alloc_i,
-  output logic              [ NUM_REGIONS-1:0] snp_rcm_expire_o,
-  output logic              [ NUM_REGIONS-1:0] snp_rcm_idle_o,
-  output logic                                 snp_err_valid_o,
-  output cha_err_rec_t                         snp_err_o
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 trk_snp_cmd_valid_i,
+    input  cha_snp_cmd_t                         trk_snp_cmd_i,
+    output logic              [   NUM_PORTS-1:0] snp_trk_port_ready_o,
+    output logic              [   NUM_PORTS-1:0] port_snp_valid_o,
+    input  logic              [   NUM_PORTS-1:0] port_snp_ready_i,
+    output cha_snp_t          [   NUM_PORTS-1:0] port_snp_o,
+    input  logic                                 ing_snp_rsp_valid_q_i,
+    input  cha_ing_rsp_t                         ing_snp_rsp_q_i,
+    input  logic                                 dbuf_snp_beat_valid_q_i,
+    input  cha_trk_t                             dbuf_snp_beat_slot_q_i,
+    input  logic              [      BEAT_W-1:0] dbuf_snp_beat_num_q_i,
+    output logic              [NUM_TRACKERS-1:0] snp_ing_dat_expect_o,
+    output cha_port_t         [NUM_TRACKERS-1:0] snp_ing_dat_port_o,
+    output logic              [NUM_TRACKERS-1:0] snp_trk_done_o,
+    output logic              [NUM_TRACKERS-1:0] snp_trk_dirty_o,
+    output logic              [NUM_TRACKERS-1:0] snp_trk_lost_o,
+    input  logic              [NUM_TRACKERS-1:0] trk_snp_wait_valid_i,
+    input  cha_region_t       [NUM_TRACKERS-1:0] trk_snp_wait_region_i,
+    input  logic              [ NUM_REGIONS-1:0] rsp_snp_stall_i,
+    input  cha_region_state_e [ NUM_REGIONS-1:0] rcm_snp_state_i,
+    input  logic              [   TIMEOUT_W-1:0] reg_snp_timeout_i,
+    input  logic              [NUM_TRACKERS-1:0] trk_snp_alloc_i,
+    output logic              [ NUM_REGIONS-1:0] snp_rcm_expire_o,
+    output logic              [ NUM_REGIONS-1:0] snp_rcm_idle_o,
+    output logic                                 snp_err_valid_o,
+    output cha_err_rec_t                         snp_err_o
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -75,6 +75,7 @@ module cha_snoop_engine
   // Outbound queues, one a port; a failed region's queue is emptied every cycle
   logic       [NUM_PORTS-1:0]                    queue_valid;
   snp_entry_t [NUM_PORTS-1:0]                    queue_head;
+  logic       [NUM_PORTS-1:0]                    port_sent;
 
   // Queue fill is read by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -104,6 +105,7 @@ module cha_snoop_engine
     );
 
     assign port_snp_valid_o[port]  = queue_valid[port] && port_open[port];
+    assign port_sent[port]         = port_snp_valid_o[port] && port_snp_ready_i[port];
     assign port_snp_o[port].opcode = (port == HOST_PORT) ? SNP_INVALIDATE : SNP_RECALL;
     assign port_snp_o[port].trk_id = TXN_ID_W'(queue_head[port].trk);
     assign port_snp_o[port].addr   = line_addr(queue_head[port].line);
@@ -119,6 +121,7 @@ module cha_snoop_engine
 
   // Outstanding snoop or recall, one a tracker
   logic      [NUM_TRACKERS-1:0]            out_valid_q;
+  logic      [NUM_TRACKERS-1:0]            out_sent_q;
   cha_port_t [NUM_TRACKERS-1:0]            out_port_q;
   logic      [NUM_TRACKERS-1:0]            rsp_seen_q;
   logic      [NUM_TRACKERS-1:0]            rsp_data_q;
@@ -135,10 +138,30 @@ module cha_snoop_engine
     logic             data_next;
     logic [BEATS-1:0] beats_next;
 
+    logic             sent_now;
+
     assign start = cmd_fire && (trk_snp_cmd_i.trk == cha_trk_t'(trk));
+
+    // Note when the snoop leaves its port, because an answer to one still queued is unexpected
+    always_comb begin
+      sent_now = 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (port_sent[port] && (queue_head[port].trk == cha_trk_t'(trk))) sent_now = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_sent_q[trk] <= 1'b0;
+      end else if (start || sent_now) begin
+        out_sent_q[trk] <= sent_now;
+      end
+    end
+
     assign rsp_match[trk] = rsp_snoop && !rsp_from_failed
         && (ing_snp_rsp_q_i.trk == cha_trk_t'(trk))
-        && out_valid_q[trk] && (out_port_q[trk] == ing_snp_rsp_q_i.port) && !rsp_seen_q[trk];
+        && out_valid_q[trk] && out_sent_q[trk]
+        && (out_port_q[trk] == ing_snp_rsp_q_i.port) && !rsp_seen_q[trk];
     assign beat_match = dbuf_snp_beat_valid_q_i && (dbuf_snp_beat_slot_q_i == cha_trk_t'(trk))
         && out_valid_q[trk];
     assign recall_out[trk] = out_valid_q[trk] && (out_port_q[trk] != cha_port_t'(HOST_PORT));
@@ -190,7 +213,7 @@ module cha_snoop_engine
     end
 
     // Take beats until the answer says none are owed
-    assign snp_ing_dat_expect_o[trk] = out_valid_q[trk] && !(&beat_seen_q[trk])
+    assign snp_ing_dat_expect_o[trk] = out_valid_q[trk] && out_sent_q[trk] && !(&beat_seen_q[trk])
         && !(rsp_seen_q[trk] && !rsp_data_q[trk]);
     assign snp_ing_dat_port_o[trk] = out_port_q[trk];
   end
@@ -199,13 +222,13 @@ module cha_snoop_engine
   // A tracker's allocation forgets the line, so an answer to a tracker that sent no snoop in its
   // transaction is logged with address 0. The RAM read is bypassed when a snoop of the same
   // tracker is written in the cycle of the read.
-  logic      [NUM_TRACKERS-1:0] line_known_q;
-  cha_line_t                    line_read;
-  logic                         line_bypass_q;
-  cha_line_t                    line_bypass_value_q;
-  logic                         err_known_q;
-  logic                         unexpected;
-  cha_err_rec_t                 err_q;
+  logic         [NUM_TRACKERS-1:0] line_known_q;
+  cha_line_t                       line_read;
+  logic                            line_bypass_q;
+  cha_line_t                       line_bypass_value_q;
+  logic                            err_known_q;
+  logic                            unexpected;
+  cha_err_rec_t                    err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,17 +245,17 @@ module cha_snoop_engine
   end
 
   cha_ram_1r1w #(
-    .DEPTH(NUM_TRACKERS),
-    .WIDTH(LINE_W)
+      .DEPTH(NUM_TRACKERS),
+      .WIDTH(LINE_W)
   ) u_line (
-    .clk      (clk),
-    .rd_en_i  (rsp_snoop),
-    .rd_addr_i(ing_snp_rsp_q_i.trk),
-    .rd_data_o(line_read),
-    .wr_en_i  (cmd_fire),
-    .wr_addr_i(trk_snp_cmd_i.trk),
-    .wr_data_i(trk_snp_cmd_i.line),
-    .wr_mask_i('1)
+      .clk      (clk),
+      .rd_en_i  (rsp_snoop),
+      .rd_addr_i(ing_snp_rsp_q_i.trk),
+      .rd_data_o(line_read),
+      .wr_en_i  (cmd_fire),
+      .wr_addr_i(trk_snp_cmd_i.trk),
+      .wr_data_i(trk_snp_cmd_i.line),
+      .wr_mask_i('1)
   );
 
   // Report answers that nobody waits for

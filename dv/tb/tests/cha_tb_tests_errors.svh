@@ -863,3 +863,46 @@
     u_apb.write(REG_IRQ_ENABLE, 32'h0);
     flush_and_compare();
   endtask
+
+  // A recall answer that arrives while the recall still waits at the region's port answers
+  // nothing: it is dropped and logged, and the recall completes only on the answer that follows
+  task automatic test_early_recall_answer();
+    cha_line_t line;
+    int unsigned recall_trk;
+    int unsigned waited;
+    start();
+    quiet_knobs();
+    enable_region(1);
+    line = fresh_line();
+
+    note("region 1 owns a line and stops taking snoops");
+    region_do(1, OP_READ_OWN, line);
+    wait_region_state(1, line, OWN_CLEAN);
+    region[1].snp_ready_pct = 0;
+
+    note("the host reads the line, so a recall waits at region 1's port");
+    host_do(OP_READ_SHARED, line);
+    waited = 0;
+    while (!region_snp_valid[1] && waited < 200 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    if (!region_snp_valid[1]) fail("the recall never reached region 1's port");
+    recall_trk = region_snp[1].trk_id;
+    tick(5);
+
+    note($sformatf("region 1 answers recall %0d before taking it", recall_trk));
+    ref_model.unexpected_allowed = 1;
+    region[1].push_rsp(RSP_SNP_ACK, 8'(recall_trk), KIND_SNOOP);
+    tick(30);
+    if (!region_snp_valid[1]) fail("the recall left region 1's port without a handshake");
+    u_apb.read_expect(12'h044, '1, 32'd1, "DROP_UNEXPECTED");
+    expect_log(ERR_UNEXP_RSP, 1, recall_trk, addr_of(line), 1, "recall answer before the recall");
+    if (ref_model.unexpected_allowed != 0)
+      fail("the early answer did not reach the home (testbench)");
+
+    note("region 1 takes the recall and answers it; the host gets the line");
+    region[1].snp_ready_pct = 100;
+    wait_idle("the recall and the host read");
+    flush_and_compare();
+  endtask
