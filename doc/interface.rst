@@ -1147,7 +1147,10 @@ expects from that port is taken, dropped, logged and counted in
 * An ``RSP_ACK`` for a tracker that is not waiting for an acknowledge from that
   port.
 * An ``RSP_SNP_ACK`` or ``RSP_SNP_ACK_DATA`` for a tracker with no snoop or recall
-  outstanding to that port, or a second answer to one snoop.
+  outstanding to that port, or a second answer to one snoop. A snoop or recall is
+  outstanding from the cycle after the port accepts it (``host_snp_valid_o`` and
+  ``host_snp_ready_i``, or the region's pair, high), so an answer to one that still waits at the port is
+  unexpected, and so are data beats sent for it.
 * A response opcode other than ``RSP_ACK``, ``RSP_SNP_ACK`` and
   ``RSP_SNP_ACK_DATA``.
 * A data beat for a tracker that has asked that port for no data, or a second
