@@ -349,7 +349,7 @@ through them by hand. The first row is the case that led to the change.
      - Severity
      - Fix
      - Test or run
-   * - C1
+   * - RC1
      - A victim reserve for all 24 slots leaves requests 40 entries. A smaller reserve (16) with 48 misses in flight leaves a new victim with no tracker in the cycle after it is made, and a request parked on its slot waits for another recall to end before its own starts, beyond the stated bound.
      - serious
      - Requests and walk transactions hold at most 48 entries, so 16 are kept for victims. A victim-start queue of the slots gets freed entries before requests and walk spawns. The allocation FIFO depth and the victim bound are restated with the start wait.
@@ -387,11 +387,11 @@ worked cases through them.
      - Severity
      - Fix
      - Test or run
-   * - C3
+   * - RC3
      - The home's credit count of a region was undefined across quiesce, re-enable and failure. Counting every credit pulse let the count reach 13 after a re-enable, and charging a request with a stale epoch left the home one credit short, so the region's last request was dropped and the region waited for ever.
      - serious
      - The count loads ``REGION_CREDITS`` in the cycle the new epoch appears, is zero at reset and while the region is failed, is charged only by requests that pass the gate and epoch checks, and adds only the pulses for requests that left the FIFO. A request is checked before a pulse of the same cycle is added. A request without a credit, or one that finds the FIFO full, is dropped, counted in ``DROP_CREDIT`` and logged as ``ERR_NO_CREDIT``.
-     - ``credit_overrun_active`` (planned), ``credit_overrun_quiesce`` (planned), ``credit_overrun_reenable`` (planned), ``unit:cha_ingress_tb``, ``unit:cha_regs_tb``; assertions ``a_count_conserved``, ``a_count_load``, ``a_count_failed``, ``a_push_with_credit``, ``a_count_covers_region``, ``a_handoff_room``
+     - ``credit_overrun_active``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``, ``unit:cha_ingress_tb``, ``unit:cha_regs_tb``; assertions ``a_count_conserved``, ``a_count_load``, ``a_count_failed``, ``a_push_with_credit``, ``a_count_covers_region``, ``a_handoff_room``
 
 
 Review of the data buffer write bandwidth

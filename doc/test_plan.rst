@@ -266,6 +266,10 @@ Features
      - ``unexpected_messages``
      - acknowledge to an idle tracker; second snoop answer; beat for a slot that asked none; repeated beat number
      - listed
+   * - Recall answered before the region took it
+     - ``early_recall_answer``
+     - an answer to a recall that still waits at the region's port is dropped, counted and logged with the recall's tracker and line, and the recall completes on the answer that follows
+     - listed
    * - Memory errors
      - ``errors``
      - RRESP error on a read
@@ -455,6 +459,9 @@ Second review cases
      - listed
    * - Error data taken by a region names a tracker that a later read-own of the region reuses; the read-own's data never leaves the home, so the failure does not poison the line
      - ``fail_after_error_data``
+     - listed
+   * - A region fails while the error answer to its read-own still waits for room at its port; the entry ends without an evict lookup or a poisoned write, the scrub finishes and the region is enabled again
+     - ``fail_with_error_queued``
      - listed
    * - A request that would park on a slot freed in the same cycle looks up again instead
      - ``case_model_park_on_freed_slot`` (written for the formal size)
