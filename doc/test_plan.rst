@@ -541,8 +541,8 @@ The properties are stated at the ports:
   line and has no open request.
 
 The invariants in ``cha_invariant_checker`` are checked with them in every proof
-and in every simulation: a free tracker entry holds no state, each snoop, read
-and write of an entry is either waiting to issue or issued, a waiting entry is on
+and in every simulation: a free tracker entry holds no state, each snoop and
+read of an entry is either waiting to issue or issued, a waiting entry is on
 its line's list, an outstanding snoop belongs to a tracker that waits for it on
 the same port, such a tracker has the snoop outstanding or its end on the way, a
 snoop ends once, the filter clear runs once, and credits return only to an active
@@ -621,9 +621,11 @@ cycle 31, which holds the first answer to a request sent early but no wait behin
 a handover, so the response bound is not proved for a line that changes hands.
 
 Two unbounded methods were tried on the free environment, and neither closed.
-PDR (``safety_pdr``) works on each assertion in turn. On the final design it was
+PDR (``safety_pdr``) works on each assertion in turn. On the merged design it was
 stopped by hand after 750 s, short of its limit, with 14 of the 35 invariant
-assertions proved in every reachable state: the filter clear, the credit refill of
+assertions that the checker then held proved in every reachable state (the
+write-once invariant has since been removed, because a poisoned write may wait
+behind one that is out): the filter clear, the credit refill of
 region 1, and for each tracker entry that reads are waiting or issued, that a
 waiting entry is listed and that a tracker waiting for a snoop has it outstanding
 or its end on the way. It proved none of one owner, inclusion and exactly one

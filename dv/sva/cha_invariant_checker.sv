@@ -44,16 +44,14 @@ module cha_invariant_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_q[trk].valid || entry_q[trk] == ENTRY_IDLE);
 
-    // Each action is either waiting to issue or issued, never both
+    // A snoop or read is either waiting to issue or issued, never both
+    // A write may wait behind one that is out, as a poisoned copy after a failure does.
     a_entry_snoop_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(entry_q[trk].snoop_pend && entry_q[trk].snoop_out));
     a_entry_read_once :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(entry_q[trk].read_pend && entry_q[trk].read_out));
-    a_entry_write_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(entry_q[trk].write_pend && entry_q[trk].write_out));
 
     // A waiting entry is on its line's list
     a_entry_wait_listed :
