@@ -40,17 +40,6 @@ module cha_data_buffer
 
   localparam int unsigned ING_COUNT_W = $clog2(ING_DEPTH + 1);
 
-  // Clear a clean word only when it is written whole, otherwise OR in the new poison
-  function automatic logic [POISON_W-1:0] merge_poison(
-      logic [POISON_W-1:0] old_poison, logic [POISON_W-1:0] new_poison, logic [BE_W-1:0] byte_mask);
-    logic [POISON_W-1:0] result;
-    for (int unsigned word = 0; word < POISON_W; word++) begin
-      if ((byte_mask[word*8+:8] == '1) && !new_poison[word]) result[word] = 1'b0;
-      else result[word] = old_poison[word] | new_poison[word];
-    end
-    return result;
-  endfunction
-
   function automatic logic [POISON_W-1:0] filled_words(logic [BE_W-1:0] byte_mask);
     logic [POISON_W-1:0] result;
     for (int unsigned word = 0; word < POISON_W; word++) begin

@@ -18,14 +18,6 @@ module cha_data_buffer_bank
     input  logic     [DATA_W-1:0] mem_wr_data_i
 );
 
-  function automatic logic [DATA_W-1:0] expand_bytes(logic [BE_W-1:0] byte_mask);
-    logic [DATA_W-1:0] result;
-    for (int unsigned byte_index = 0; byte_index < BE_W; byte_index++) begin
-      result[byte_index*8+:8] = {8{byte_mask[byte_index]}};
-    end
-    return result;
-  endfunction
-
   // Keep inbound and memory data apart
   logic [DATA_W-1:0] ing_rd_data;
   logic [DATA_W-1:0] mem_rd_data;

@@ -405,4 +405,24 @@ package cha_pkg;
     return cha_port_t'(region);
   endfunction
 
+  // Byte enables to a bit mask of a beat
+  function automatic logic [DATA_W-1:0] expand_bytes(logic [BE_W-1:0] byte_mask);
+    logic [DATA_W-1:0] result;
+    for (int unsigned byte_index = 0; byte_index < BE_W; byte_index++) begin
+      result[byte_index*8+:8] = {8{byte_mask[byte_index]}};
+    end
+    return result;
+  endfunction
+
+  // Clear a clean word only when it is written whole, otherwise OR in the new poison
+  function automatic logic [POISON_W-1:0] merge_poison(
+      logic [POISON_W-1:0] old_poison, logic [POISON_W-1:0] new_poison, logic [BE_W-1:0] byte_mask);
+    logic [POISON_W-1:0] result;
+    for (int unsigned word = 0; word < POISON_W; word++) begin
+      if ((byte_mask[word*8+:8] == '1) && !new_poison[word]) result[word] = 1'b0;
+      else result[word] = old_poison[word] | new_poison[word];
+    end
+    return result;
+  endfunction
+
 endpackage
