@@ -8,8 +8,8 @@
 #
 # Task formal also assumes that a requester answers only a snoop or recall it has taken at its
 # port, and proves the guarantee by k-induction with the invariants of the harness. Task open
-# drops that assumption and is expected to fail: an answer to a recall still queued in the snoop
-# engine completes it, the tracker's busy bit falls, and the recall stays queued. Task product
+# drops that assumption, which the snoop engine now enforces by dropping an answer to a recall
+# still queued at its port; its outcome is recorded in survivors.tsv. Task product
 # runs only when named. It tries the induction of task formal at the product size and ends with
 # an induction counterexample to one of the harness invariants, which are fitted to the formal
 # size, so the guarantee is not proved there.
@@ -23,7 +23,6 @@ product
 mode prove
 formal: depth 3
 product: depth 3
-open: expect fail
 
 [engines]
 formal: smtbmc yices
