@@ -16,9 +16,9 @@ depth 2
 smtbmc yices
 
 [script]
-formal: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m09_guarantee.sv --top cha_m09_guarantee
-product: read_slang -F @GOLD_LIST@ @PROOFS@/cha_m09_guarantee.sv --top cha_m09_guarantee
-prep -top cha_m09_guarantee
+formal: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_ingress_guarantee.sv --top cha_ingress_guarantee
+product: read_slang -F @GOLD_LIST@ @PROOFS@/cha_ingress_guarantee.sv --top cha_ingress_guarantee
+prep -top cha_ingress_guarantee
 flatten
 memory_map
 opt -fast

@@ -31,7 +31,7 @@ smtbmc yices
 filter: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m36_filter_guarantee.sv --top cha_m36_filter_guarantee
 reach: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m36_filter_guarantee.sv --top cha_m36_filter_guarantee
 tracker: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m36_tracker_guarantee.sv --top cha_m36_tracker_guarantee
-ingress: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m36_ingress_guarantee.sv --top cha_m36_ingress_guarantee
+ingress: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_ingress_guarantee.sv --top cha_ingress_guarantee
 prep
 flatten
 memory_map

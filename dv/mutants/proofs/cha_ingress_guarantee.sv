@@ -1,6 +1,6 @@
-// Ingress with the request opcode guarantee
+// Ingress with its guarantees to the tracker and region control
 
-module cha_m36_ingress_guarantee
+module cha_ingress_guarantee
   import cha_pkg::*;
 (
     input logic                                      clk,
@@ -98,6 +98,17 @@ module cha_m36_ingress_guarantee
 
   always_comb begin
     if (!started_q) assume (!rst_n);
+  end
+
+  // The guarantee: a region request in the allocation register keeps its region's idle low
+  always_comb begin
+    if (started_q && rst_n) begin
+      for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+        if (ing_trk_req_valid_c2 && (ing_trk_req_c2.port == cha_port_t'(region))) begin
+          assert (!ing_rcm_idle[region]);
+        end
+      end
+    end
   end
 
   // The guarantee: a request without an error never carries the walk opcode
