@@ -1,9 +1,7 @@
 rtl/pkg/cha_pkg.sv
 rtl/rc/cha_rc_pkg.sv
 rtl/rc/cha_rc_core_pkg.sv
-rtl/common/cha_fifo.sv
 rtl/common/cha_rr_arb.sv
-rtl/common/cha_onehot_mux.sv
 rtl/common/cha_ram_1r1w.sv
 rtl/common/cha_ram_1rw.sv
 rtl/rc/cha_rc_plru.sv
@@ -11,3 +9,4 @@ rtl/rc/cha_rc_arrays.sv
 rtl/rc/cha_rc_miss_tags.sv
 rtl/rc/cha_rc_miss_fill.sv
 rtl/rc/cha_rc_miss.sv
+rtl/rc/cha_rc_pipe.sv
