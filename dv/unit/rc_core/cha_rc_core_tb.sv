@@ -154,6 +154,18 @@ module cha_rc_core_tb;
   int unsigned sent = 0;
   int unsigned answered = 0;
   int unsigned load_checks = 0;
+  int unsigned error_responses = 0;
+  int unsigned request_limit = NUM_REQUESTS;
+  bit load_only = 1'b0;
+  bit abort_window = 1'b0;
+  int failed_home = -1;
+  bit error_expected[RC_TAGS];
+  bit error_allowed[RC_TAGS];
+
+  // The last line is outside the region's windows: every read-own of it gets an error answer
+  function automatic bit bad_line(int unsigned index);
+    return index == NUM_LINES - 1;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -161,8 +173,12 @@ module cha_rc_core_tb;
       if (pipe_cdc_rsp_valid) begin
         automatic cha_rc_tag_t tag = pipe_cdc_rsp.tag;
         if (!tag_busy[tag]) fail($sformatf("response for idle tag %0d", tag));
-        else if (pipe_cdc_rsp.error) fail($sformatf("error response for tag %0d", tag));
         else if (pipe_cdc_rsp.opcode != expect_op[tag]) fail($sformatf("opcode of tag %0d", tag));
+        else if (pipe_cdc_rsp.error) begin
+          error_responses++;
+          if (!error_expected[tag] && !error_allowed[tag]) fail($sformatf("error response for tag %0d", tag));
+          if (pipe_cdc_rsp.data != '0 || pipe_cdc_rsp.poison != '0) fail("error response carries data");
+        end else if (error_expected[tag]) fail($sformatf("no error response for tag %0d", tag));
         else if (expect_op[tag] == ACC_LOAD) begin
           load_checks++;
           if (pipe_cdc_rsp.data != expect_data[tag] || pipe_cdc_rsp.poison != expect_poison[tag])
@@ -182,7 +198,11 @@ module cha_rc_core_tb;
         automatic logic [DATA_W-1:0] mask = expand_bytes(cdc_pipe_req.byte_en);
         tag_busy[cdc_pipe_req.tag] = 1'b1;
         expect_op[cdc_pipe_req.tag] = cdc_pipe_req.opcode;
-        if (cdc_pipe_req.opcode == ACC_LOAD) begin
+        error_expected[cdc_pipe_req.tag] = bad_line(index);
+        error_allowed[cdc_pipe_req.tag] = abort_window
+            && (rc_line_home(test_line(index)) == cha_rc_home_t'(0));
+        if (bad_line(index)) begin
+        end else if (cdc_pipe_req.opcode == ACC_LOAD) begin
           expect_data[cdc_pipe_req.tag] = shadow[index].data[beat];
           expect_poison[cdc_pipe_req.tag] = shadow[index].poison[beat];
         end else begin
@@ -194,7 +214,7 @@ module cha_rc_core_tb;
       end
 
       // Offer the next request
-      if ((!cdc_pipe_req_valid || pipe_cdc_req_ready) && sent < NUM_REQUESTS && ($urandom % 4 != 0)) begin
+      if ((!cdc_pipe_req_valid || pipe_cdc_req_ready) && sent < request_limit && ($urandom % 4 != 0)) begin
         automatic int tag = -1;
         automatic int unsigned start = $urandom % RC_TAGS;
         for (int unsigned step = 0; step < RC_TAGS; step++) begin
@@ -209,7 +229,7 @@ module cha_rc_core_tb;
           automatic cha_rc_acc_req_t request = '0;
           automatic int unsigned pick = $urandom % 8;
           request.tag = cha_rc_tag_t'(tag);
-          request.opcode = ($urandom % 2) ? ACC_STORE : ACC_LOAD;
+          request.opcode = ($urandom % 2 && !load_only) ? ACC_STORE : ACC_LOAD;
           request.addr = line_addr(test_line($urandom % NUM_LINES));
           request.addr[OFFSET_W-1] = $urandom % 2;
           for (int unsigned word = 0; word < DATA_W / 32; word++) request.data[word*32+:32] = $urandom;
@@ -282,6 +302,36 @@ module cha_rc_core_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Abort of home 0: its grants, recalls, ownership and writeback entries are dropped
+      if (home_abort[0]) begin
+        for (int position = grants.size() - 1; position >= 0; position--) begin
+          if (grants[position].home == 0) grants.delete(position);
+        end
+        if (grant_active[0]) begin
+          grant_active[0] = 1'b0;
+          beat_sent[0] = 0;
+          home_miss_dat_valid[0] <= 1'b0;
+        end
+        for (int unsigned index = 0; index < NUM_LINES; index++) begin
+          if (rc_line_home(test_line(index)) == cha_rc_home_t'(0)) begin
+            owned[index] = 1'b0;
+            granting[index] = 1'b0;
+            shadow[index] = memory[index];
+          end
+        end
+        if (recall_out && rc_line_home(test_line(recall_index)) == cha_rc_home_t'(0)) begin
+          recall_out = 1'b0;
+          home_pipe_recall_valid <= 1'b0;
+        end
+        for (int unsigned entry = 0; entry < RC_WB; entry++) begin
+          if (wb_entries[entry].valid && rc_line_home(test_line(wb_entries[entry].index)) == cha_rc_home_t'(0)
+              && free_pending != int'(entry)) begin
+            wb_entries[entry].valid = 1'b0;
+            wb_used--;
+          end
+        end
+      end
+
       // Recall answers
       if (pipe_home_answer_valid) begin
         if (!recall_out || pipe_home_answer.trk_id != 8'ha5) fail("recall answer without a recall");
@@ -302,6 +352,8 @@ module cha_rc_core_tb;
           grant.trk = next_trk;
           next_trk = (next_trk + 1) % 256;
           if (grant.index == NONE) fail("read-own of an unknown line");
+          else if (failed_home == int'(home)) begin
+          end
           else if (owned[grant.index] || granting[grant.index] || in_wb(grant.index))
             fail($sformatf("read-own of line %0d that is owned %0d, granting %0d or in the writeback table %0d, entry %0d", grant.index, owned[grant.index], granting[grant.index], in_wb(grant.index), grant.entry));
           else begin
@@ -319,6 +371,7 @@ module cha_rc_core_tb;
         if (home_miss_dat_valid[home] && miss_home_dat_ready[home]) begin
           if (beat_sent[home] == 1) begin
             grant_active[home] = 1'b0;
+            if (bad_line(active_grant[home].index)) granting[active_grant[home].index] = 1'b0;
             beat_sent[home] = 0;
             home_miss_dat_valid[home] <= 1'b0;
           end else begin
@@ -344,6 +397,12 @@ module cha_rc_core_tb;
           beat.byte_en = '1;
           beat.data = memory[active_grant[home].index].data[beat_sent[home]];
           beat.poison = memory[active_grant[home].index].poison[beat_sent[home]];
+          if (bad_line(active_grant[home].index)) begin
+            beat.grant = GRANT_NONE;
+            beat.error = 1'b1;
+            beat.data = '0;
+            beat.poison = '1;
+          end
           home_miss_dat[home] <= beat;
           home_miss_dat_valid[home] <= 1'b1;
         end
@@ -361,8 +420,8 @@ module cha_rc_core_tb;
       end
 
       // Recalls, one at a time
-      if (home_pipe_recall_valid && pipe_home_recall_ready) home_pipe_recall_valid <= 1'b0;
-      if (!recall_out && ($urandom % 16 == 0)) begin
+      if (home_pipe_recall_valid && pipe_home_recall_ready && !home_abort[0]) home_pipe_recall_valid <= 1'b0;
+      if (!recall_out && !home_abort[0] && ($urandom % 16 == 0)) begin
         automatic int unsigned index = $urandom % NUM_LINES;
         if (owned[index]) begin
           recall_out = 1'b1;
@@ -459,7 +518,11 @@ module cha_rc_core_tb;
       grant_active[home] = 1'b0;
     end
     for (int unsigned entry = 0; entry < RC_WB; entry++) wb_entries[entry].valid = 1'b0;
-    for (int unsigned tag = 0; tag < RC_TAGS; tag++) tag_busy[tag] = 1'b0;
+    for (int unsigned tag = 0; tag < RC_TAGS; tag++) begin
+      tag_busy[tag] = 1'b0;
+      error_expected[tag] = 1'b0;
+      error_allowed[tag] = 1'b0;
+    end
     $display("rc_core: reset");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -469,8 +532,33 @@ module cha_rc_core_tb;
       if (cycle % 20000 == 0) $display("rc_core: cycle %0d, %0d sent, %0d answered", cycle, sent, answered);
     end
     if (cycle >= MAX_CYCLES) fail($sformatf("watchdog: %0d of %0d requests answered", answered, sent));
-    $display("rc_core: %0d requests, %0d load checks, %0d read-owns, %0d recalls in %0d cycles",
-             answered, load_checks, read_owns, recalls_done, cycle);
+
+    // Home 0 stops answering with loads waiting on it, then is aborted
+    $display("rc_core: home 0 fails with loads outstanding, then is aborted");
+    failed_home = 0;
+    load_only = 1'b1;
+    abort_window = 1'b1;
+    request_limit = sent + 60;
+    repeat (600) @(posedge clk);
+    request_limit = sent;
+    home_abort[0] <= 1'b1;
+    @(posedge clk);
+    home_abort[0] <= 1'b0;
+    failed_home = -1;
+    repeat (3) @(posedge clk);
+    if (pipe_regs_lines_valid[0] != '0) fail("lines of home 0 still valid after the abort");
+    while ((answered < sent || pipe_regs_abort_busy[0]) && cycle < MAX_CYCLES) @(posedge clk);
+    if (cycle >= MAX_CYCLES) fail($sformatf("watchdog after abort: %0d of %0d requests answered", answered, sent));
+
+    // Traffic again after the abort
+    $display("rc_core: traffic after the abort");
+    abort_window = 1'b0;
+    load_only = 1'b0;
+    request_limit = sent + NUM_REQUESTS / 2;
+    while ((sent < request_limit || answered < sent || recall_out) && cycle < MAX_CYCLES) @(posedge clk);
+    if (cycle >= MAX_CYCLES) fail($sformatf("watchdog: %0d of %0d requests answered", answered, sent));
+    $display("rc_core: %0d requests, %0d load checks, %0d error responses, %0d read-owns, %0d recalls in %0d cycles",
+             answered, load_checks, error_responses, read_owns, recalls_done, cycle);
     if (errors == 0) $display("rc_core: PASS");
     else $error("rc_core: FAIL, %0d errors", errors);
     $finish;
