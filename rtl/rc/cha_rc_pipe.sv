@@ -135,6 +135,7 @@ module cha_rc_pipe
   logic [RC_HOMES-1:0] miss_error_busy;
   s1_op_t s1_q;
   logic s1_valid_q;
+  cha_rc_home_t home_s1;
 
   cha_rc_miss u_miss (
     .clk                          (clk),
@@ -166,7 +167,7 @@ module cha_rc_pipe
     .pipe_miss_entry_s1_i         (s1_q.entry),
     .miss_pipe_entry_replay_s1_o  (entry_replay_s1),
     .pipe_miss_update_s1_i        (miss_update),
-    .pipe_miss_abort_home_s1_i    (s1_q.home),
+    .pipe_miss_abort_home_s1_i    (home_s1),
     .wb_pipe_lookup_hit_i         (wb_pipe_lookup_hit_i),
     .wb_pipe_lookup_entry_i       (wb_pipe_lookup_entry_i),
     .wb_pipe_reserve_ok_i         (wb_pipe_reserve_ok_i),
@@ -236,7 +237,7 @@ module cha_rc_pipe
     .pipe_arr_dirty_s1_i     (new_dirty_s1),
     .pipe_arr_plru_s1_i      (new_plru_s1),
     .pipe_arr_clear_s1_i     (abort_s1),
-    .pipe_arr_clear_home_s1_i(s1_q.home),
+    .pipe_arr_clear_home_s1_i(home_s1),
     .pipe_arr_data_en_s2_i   (data_en_s2),
     .pipe_arr_data_we_s2_i   (data_we_s2),
     .pipe_arr_data_set_s2_i  (s2_q.set),
@@ -365,7 +366,7 @@ module cha_rc_pipe
       s1_valid_q <= 1'b0;
       s1_killed_q <= 1'b0;
     end else begin
-      s1_killed_q <= s1_killed_q || home_abort_i[s1_q.home];
+      s1_killed_q <= s1_killed_q || home_abort_i[home_s1];
     end
   end
 
@@ -393,8 +394,9 @@ module cha_rc_pipe
   cha_rc_payload_t payload_s1;
 
   assign set_s1 = rc_line_set(s1_q.line);
+  assign home_s1 = s1_q.home;
   assign ctag_s1 = rc_line_ctag(s1_q.line);
-  assign killed_s1 = s1_killed_q || home_abort_i[s1_q.home];
+  assign killed_s1 = s1_killed_q || home_abort_i[home_s1];
   assign payload_s1 = (s1_q.op == PIPE_OP_NEW) ? new_payload_s1_q : waiting_payload_s1;
 
   // A fill's tag write is not yet readable by the operation right behind it
@@ -613,7 +615,7 @@ module cha_rc_pipe
 
   always_comb begin
     s2_next = '0;
-    s2_next.home = s1_q.home;
+    s2_next.home = home_s1;
     s2_next.set = set_s1;
     s2_next.way = is_fill_s1 ? fill_way_s1 : hit_way_s1;
     s2_next.beat = s1_q.beat;
@@ -789,7 +791,7 @@ module cha_rc_pipe
   // A recall of a line whose read-own is out and not yet acknowledged is answered as not held
   assign pipe_regs_err_valid_o = s1_go && recall_unexpected_s1;
   assign pipe_regs_err_rec_o.code = RC_ERR_UNEXP_RECALL;
-  assign pipe_regs_err_rec_o.home = s1_q.home;
+  assign pipe_regs_err_rec_o.home = home_s1;
   assign pipe_regs_err_rec_o.line = s1_q.line;
   assign pipe_regs_err_rec_o.id = s1_q.trk;
 
@@ -804,7 +806,7 @@ module cha_rc_pipe
   always_comb begin
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
       pipe_regs_abort_busy_o[h] = abort_pending_q[h] || miss_error_busy[h]
-          || (abort_s1 && (s1_q.home == cha_rc_home_t'(h)))
+          || (abort_s1 && (home_s1 == cha_rc_home_t'(h)))
           || (s2_valid_q && s2_q.error_op && (s2_q.home == cha_rc_home_t'(h)))
           || (s3_valid_q && s3_q.error_op && (s3_q.home == cha_rc_home_t'(h)));
     end
