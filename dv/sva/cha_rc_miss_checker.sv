@@ -5,41 +5,41 @@ module cha_rc_miss_checker
   import cha_rc_pkg::*;
   import cha_rc_core_pkg::*;
 (
-  input logic                                        clk,
-  input logic                                        rst_n,
-  input logic                  [RC_HOMES-1:0]        miss_home_req_valid_o,
-  input logic                  [RC_HOMES-1:0]        home_miss_req_ready_i,
-  input cha_rc_miss_req_t      [RC_HOMES-1:0]        miss_home_req_o,
-  input logic                  [RC_HOMES-1:0]        miss_home_ack_valid_o,
-  input logic                  [RC_HOMES-1:0]        home_miss_ack_ready_i,
-  input logic                  [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
-  input logic                  [RC_HOMES-1:0]        home_miss_dat_valid_i,
-  input logic                  [RC_HOMES-1:0]        miss_home_dat_ready_o,
-  input logic                                        pipe_miss_take_fill_s0_i,
-  input logic                                        pipe_miss_take_replay_s0_i,
-  input logic                                        pipe_miss_take_retry_s0_i,
-  input logic                                        miss_pipe_fill_valid_s0_o,
-  input logic                                        miss_pipe_replay_valid_s0_o,
-  input logic                                        miss_pipe_retry_valid_s0_o,
-  input logic                                        miss_wb_reserve_o,
-  input logic                                        wb_pipe_reserve_ok_i,
-  input cha_rc_miss_update_t                         pipe_miss_update_s1_i,
-  input logic                                        miss_pipe_free_s1_o,
-  input logic                  [RC_HOMES-1:0]        offer_lock_q,
-  input logic                  [RC_HOMES-1:0]        ack_lock_q,
-  input cha_rc_miss_idx_t      [RC_HOMES-1:0]        offer_entry,
-  input cha_rc_miss_idx_t      [RC_HOMES-1:0]        ack_entry,
-  input cha_rc_miss_idx_t                            fill_entry,
-  input logic                  [RC_MISS-1:0]         valid_q,
-  input cha_rc_entry_kind_e    [RC_MISS-1:0]         kind_q,
-  input cha_line_t             [RC_MISS-1:0]         line_q,
-  input logic                  [RC_MISS-1:0]         reserved_q,
-  input logic                  [RC_MISS-1:0]         wb_wait_q,
-  input logic                  [RC_MISS-1:0]         sent_q,
-  input logic                  [RC_MISS-1:0][BEATS-1:0] beats_q,
-  input logic                  [RC_MISS-1:0]         error_q,
-  input logic                  [RC_MISS-1:0]         acked_q,
-  input cha_rc_tag_t           [RC_MISS-1:0]         head_q
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                [RC_HOMES-1:0]               miss_home_req_valid_o,
+    input logic                [RC_HOMES-1:0]               home_miss_req_ready_i,
+    input cha_rc_miss_req_t    [RC_HOMES-1:0]               miss_home_req_o,
+    input logic                [RC_HOMES-1:0]               miss_home_ack_valid_o,
+    input logic                [RC_HOMES-1:0]               home_miss_ack_ready_i,
+    input logic                [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
+    input logic                [RC_HOMES-1:0]               home_miss_dat_valid_i,
+    input logic                [RC_HOMES-1:0]               miss_home_dat_ready_o,
+    input logic                                             pipe_miss_take_fill_s0_i,
+    input logic                                             pipe_miss_take_replay_s0_i,
+    input logic                                             pipe_miss_take_retry_s0_i,
+    input logic                                             miss_pipe_fill_valid_s0_o,
+    input logic                                             miss_pipe_replay_valid_s0_o,
+    input logic                                             miss_pipe_retry_valid_s0_o,
+    input logic                                             miss_wb_reserve_o,
+    input logic                                             wb_pipe_reserve_ok_i,
+    input cha_rc_miss_update_t                              pipe_miss_update_s1_i,
+    input logic                                             miss_pipe_free_s1_o,
+    input logic                [RC_HOMES-1:0]               offer_lock_q,
+    input logic                [RC_HOMES-1:0]               ack_lock_q,
+    input cha_rc_miss_idx_t    [RC_HOMES-1:0]               offer_entry,
+    input cha_rc_miss_idx_t    [RC_HOMES-1:0]               ack_entry,
+    input cha_rc_miss_idx_t                                 fill_entry,
+    input logic                [ RC_MISS-1:0]               valid_q,
+    input cha_rc_entry_kind_e  [ RC_MISS-1:0]               kind_q,
+    input cha_line_t           [ RC_MISS-1:0]               line_q,
+    input logic                [ RC_MISS-1:0]               reserved_q,
+    input logic                [ RC_MISS-1:0]               wb_wait_q,
+    input logic                [ RC_MISS-1:0]               sent_q,
+    input logic                [ RC_MISS-1:0][   BEATS-1:0] beats_q,
+    input logic                [ RC_MISS-1:0]               error_q,
+    input logic                [ RC_MISS-1:0]               acked_q,
+    input cha_rc_tag_t         [ RC_MISS-1:0]               head_q
 );
 
   default clocking cb @(posedge clk);
@@ -51,10 +51,14 @@ module cha_rc_miss_checker
   for (genvar h = 0; h < RC_HOMES; h++) begin : g_home
     a_read_own_held :
     assert property (miss_home_req_valid_o[h] && !home_miss_req_ready_i[h]
-                     |=> miss_home_req_valid_o[h] && $stable(miss_home_req_o[h]));
+                     |=> miss_home_req_valid_o[h] && $stable(
+        miss_home_req_o[h]
+    ));
     a_ack_held :
     assert property (miss_home_ack_valid_o[h] && !home_miss_ack_ready_i[h]
-                     |=> miss_home_ack_valid_o[h] && $stable(miss_home_ack_trk_o[h]));
+                     |=> miss_home_ack_valid_o[h] && $stable(
+        miss_home_ack_trk_o[h]
+    ));
 
     // A read-own goes with its writeback reservation, once no writeback entry holds the line
     a_read_own_ready :
@@ -65,8 +69,9 @@ module cha_rc_miss_checker
 
     // No other entry holds the line of a read-own
     a_read_own_alone :
-    assert property (miss_home_req_valid_o[h] && home_miss_req_ready_i[h]
-                     |-> entries_of_line(miss_home_req_o[h].line) == 1);
+    assert property (miss_home_req_valid_o[h] && home_miss_req_ready_i[h] |-> entries_of_line(
+        miss_home_req_o[h].line
+    ) == 1);
 
     // Acknowledge only after both beats of a grant without error
     a_ack_after_beats :
@@ -111,7 +116,9 @@ module cha_rc_miss_checker
   a_retry_offered :
   assert property (pipe_miss_take_retry_s0_i |-> miss_pipe_retry_valid_s0_o);
   a_one_take :
-  assert property ($onehot0({pipe_miss_take_fill_s0_i, pipe_miss_take_replay_s0_i, pipe_miss_take_retry_s0_i}));
+  assert property ($onehot0(
+      {pipe_miss_take_fill_s0_i, pipe_miss_take_replay_s0_i, pipe_miss_take_retry_s0_i}
+  ));
 
   // Reservations only while one is free
   a_reserve_ok :

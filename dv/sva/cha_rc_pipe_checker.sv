@@ -5,52 +5,52 @@ module cha_rc_pipe_checker
   import cha_rc_pkg::*;
   import cha_rc_core_pkg::*;
 (
-  input logic                                        clk,
-  input logic                                        rst_n,
-  input logic                                        cdc_pipe_req_valid_i,
-  input logic                                        pipe_cdc_req_ready_o,
-  input cha_rc_acc_req_t                             cdc_pipe_req_i,
-  input logic                                        pipe_cdc_rsp_valid_o,
-  input cha_rc_acc_rsp_t                             pipe_cdc_rsp_o,
-  input logic                                        home_pipe_recall_valid_i,
-  input logic                                        pipe_home_recall_ready_o,
-  input cha_rc_recall_t                              home_pipe_recall_i,
-  input logic                                        pipe_home_answer_valid_o,
-  input cha_rc_recall_answer_t                       pipe_home_answer_o,
-  input logic                  [RC_HOMES-1:0]        miss_home_req_valid_o,
-  input logic                  [RC_HOMES-1:0]        home_miss_req_ready_i,
-  input cha_rc_miss_req_t      [RC_HOMES-1:0]        miss_home_req_o,
-  input logic                                        pipe_wb_victim_valid_o,
-  input cha_rc_victim_t                              pipe_wb_victim_o,
-  input logic                                        pipe_wb_recall_valid_o,
-  input logic                  [RC_HOMES-1:0]        home_abort_i,
-  input logic                                        s1_valid_q,
-  input logic                                        s1_go,
-  input logic                                        s1_stall,
-  input logic                                        take_any,
-  input logic                                        take_abort,
-  input logic                                        take_fill,
-  input logic                                        take_recall,
-  input logic                                        take_replay,
-  input logic                                        take_retry,
-  input logic                                        take_new,
-  input logic                                        abort_s1,
-  input cha_rc_home_t                                home_s1,
-  input logic                                        is_recall_s1,
-  input logic                                        array_hit_s1,
-  input logic                                        recall_wb_s1,
-  input logic                                        cam_sent_s1,
-  input logic                  [RC_WAYS-1:0]         hit_vector_s1,
-  input logic                                        tag_wr_en_s1,
-  input cha_rc_way_t                                 fill_way_s1,
-  input cha_rc_set_t                                 set_s1,
-  input cha_rc_ctag_t                                ctag_s1,
-  input logic                                        state_wr_s1,
-  input logic                  [RC_WAYS-1:0]         new_valid_s1,
-  input logic                  [RC_WAYS-1:0]         valid_s1,
-  input logic                  [RC_WAYS-1:0][BEATS-1:0] data_en_s2,
-  input logic                  [RC_WAYS-1:0][BEATS-1:0] data_we_s3,
-  input logic                                        s3_valid_q
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            cdc_pipe_req_valid_i,
+    input logic                                            pipe_cdc_req_ready_o,
+    input cha_rc_acc_req_t                                 cdc_pipe_req_i,
+    input logic                                            pipe_cdc_rsp_valid_o,
+    input cha_rc_acc_rsp_t                                 pipe_cdc_rsp_o,
+    input logic                                            home_pipe_recall_valid_i,
+    input logic                                            pipe_home_recall_ready_o,
+    input cha_rc_recall_t                                  home_pipe_recall_i,
+    input logic                                            pipe_home_answer_valid_o,
+    input cha_rc_recall_answer_t                           pipe_home_answer_o,
+    input logic                  [RC_HOMES-1:0]            miss_home_req_valid_o,
+    input logic                  [RC_HOMES-1:0]            home_miss_req_ready_i,
+    input cha_rc_miss_req_t      [RC_HOMES-1:0]            miss_home_req_o,
+    input logic                                            pipe_wb_victim_valid_o,
+    input cha_rc_victim_t                                  pipe_wb_victim_o,
+    input logic                                            pipe_wb_recall_valid_o,
+    input logic                  [RC_HOMES-1:0]            home_abort_i,
+    input logic                                            s1_valid_q,
+    input logic                                            s1_go,
+    input logic                                            s1_stall,
+    input logic                                            take_any,
+    input logic                                            take_abort,
+    input logic                                            take_fill,
+    input logic                                            take_recall,
+    input logic                                            take_replay,
+    input logic                                            take_retry,
+    input logic                                            take_new,
+    input logic                                            abort_s1,
+    input cha_rc_home_t                                    home_s1,
+    input logic                                            is_recall_s1,
+    input logic                                            array_hit_s1,
+    input logic                                            recall_wb_s1,
+    input logic                                            cam_sent_s1,
+    input logic                  [ RC_WAYS-1:0]            hit_vector_s1,
+    input logic                                            tag_wr_en_s1,
+    input cha_rc_way_t                                     fill_way_s1,
+    input cha_rc_set_t                                     set_s1,
+    input cha_rc_ctag_t                                    ctag_s1,
+    input logic                                            state_wr_s1,
+    input logic                  [ RC_WAYS-1:0]            new_valid_s1,
+    input logic                  [ RC_WAYS-1:0]            valid_s1,
+    input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_en_s2,
+    input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_we_s3,
+    input logic                                            s3_valid_q
 );
 
   default clocking cb @(posedge clk);
@@ -65,14 +65,20 @@ module cha_rc_pipe_checker
   assert property (pipe_home_recall_ready_o |-> home_pipe_recall_valid_i);
   a_req_held :
   assert property (cdc_pipe_req_valid_i && !pipe_cdc_req_ready_o
-                   |=> cdc_pipe_req_valid_i && $stable(cdc_pipe_req_i));
+                   |=> cdc_pipe_req_valid_i && $stable(
+      cdc_pipe_req_i
+  ));
   a_recall_held :
   assert property (home_pipe_recall_valid_i && !pipe_home_recall_ready_o && !home_abort_i[home_pipe_recall_i.home]
-                   |=> home_pipe_recall_valid_i && $stable(home_pipe_recall_i));
+                   |=> home_pipe_recall_valid_i && $stable(
+      home_pipe_recall_i
+  ));
 
   // One operation a cycle, and none while S1 holds
   a_one_take :
-  assert property ($onehot0({take_abort, take_fill, take_recall, take_replay, take_retry, take_new}));
+  assert property ($onehot0(
+      {take_abort, take_fill, take_recall, take_replay, take_retry, take_new}
+  ));
   a_no_take_in_stall :
   assert property (s1_valid_q && s1_stall |-> !take_any);
   a_abort_never_stalls :
@@ -164,15 +170,24 @@ module cha_rc_pipe_checker
 
   for (genvar h = 0; h < RC_HOMES; h++) begin : g_home
     a_read_own_not_held :
-    assert property (miss_home_req_valid_o[h] && home_miss_req_ready_i[h]
-                     |-> !line_held(miss_home_req_o[h].line));
+    assert property (miss_home_req_valid_o[h] && home_miss_req_ready_i[h] |-> !line_held(
+        miss_home_req_o[h].line
+    ));
     a_read_own_home :
-    assert property (miss_home_req_valid_o[h] |-> rc_line_home(miss_home_req_o[h].line) == cha_rc_home_t'(h));
+    assert property (miss_home_req_valid_o[h] |-> rc_line_home(
+        miss_home_req_o[h].line
+    ) == cha_rc_home_t'(h));
   end
 
   function automatic logic line_held(cha_line_t line);
     for (int unsigned way = 0; way < RC_WAYS; way++) begin
-      if (shadow_valid_q[rc_line_set(line)][way] && (shadow_tag[rc_line_set(line)][way] == rc_line_ctag(line)))
+      if (shadow_valid_q[rc_line_set(
+              line
+          )][way] && (shadow_tag[rc_line_set(
+              line
+          )][way] == rc_line_ctag(
+              line
+          )))
         return 1'b1;
     end
     return 1'b0;

@@ -1,16 +1,16 @@
 // Single-port RAM wrapper
 
 module cha_ram_1rw #(
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned WIDTH = 256,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [ WIDTH-1:0] wr_data_i,
-  output logic [ WIDTH-1:0] rd_data_o
+    input  logic              clk,
+    input  logic              en_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wr_data_i,
+    output logic [ WIDTH-1:0] rd_data_o
 );
 
 `ifdef CHA_RAM_MACROS
@@ -49,12 +49,12 @@ module cha_ram_1rw #(
       assign row_en = en_i && (addr_full[FULL_ADDR_W-1:8] == ROW_W'(row));
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_256x256 u_tile (
-          .clk    (clk),
-          .ce_in  (row_en),
-          .we_in  (we_i),
-          .addr_in(addr_full[7:0]),
-          .wd_in  (wr_data_i[col*256+:256]),
-          .rd_out (tile_rd_data[row][col*256+:256])
+            .clk    (clk),
+            .ce_in  (row_en),
+            .we_in  (we_i),
+            .addr_in(addr_full[7:0]),
+            .wd_in  (wr_data_i[col*256+:256]),
+            .rd_out (tile_rd_data[row][col*256+:256])
         );
       end
     end

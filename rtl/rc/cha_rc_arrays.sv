@@ -4,47 +4,47 @@ module cha_rc_arrays
   import cha_pkg::*;
   import cha_rc_pkg::*;
 (
-  input  logic                                                   clk,
-  input  logic                                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Tag array, read in S0 and written by a fill in S1
-  input  logic                                                   pipe_arr_tag_rd_en_s0_i,
-  input  cha_rc_set_t                                            pipe_arr_tag_rd_set_s0_i,
-  output cha_rc_ctag_t [RC_WAYS-1:0]                             arr_pipe_tags_s1_o,
-  input  logic                                                   pipe_arr_tag_wr_en_s1_i,
-  input  cha_rc_set_t                                            pipe_arr_tag_wr_set_s1_i,
-  input  cha_rc_way_t                                            pipe_arr_tag_wr_way_s1_i,
-  input  cha_rc_ctag_t                                           pipe_arr_tag_wr_ctag_s1_i,
+    // Tag array, read in S0 and written by a fill in S1
+    input  logic                       pipe_arr_tag_rd_en_s0_i,
+    input  cha_rc_set_t                pipe_arr_tag_rd_set_s0_i,
+    output cha_rc_ctag_t [RC_WAYS-1:0] arr_pipe_tags_s1_o,
+    input  logic                       pipe_arr_tag_wr_en_s1_i,
+    input  cha_rc_set_t                pipe_arr_tag_wr_set_s1_i,
+    input  cha_rc_way_t                pipe_arr_tag_wr_way_s1_i,
+    input  cha_rc_ctag_t               pipe_arr_tag_wr_ctag_s1_i,
 
-  // Line state and pseudo-LRU of the set in S1
-  input  cha_rc_set_t                                            pipe_arr_state_set_s1_i,
-  output logic         [RC_WAYS-1:0]                             arr_pipe_valid_s1_o,
-  output logic         [RC_WAYS-1:0]                             arr_pipe_dirty_s1_o,
-  output logic         [RC_PLRU_W-1:0]                           arr_pipe_plru_s1_o,
-  input  logic                                                   pipe_arr_state_wr_s1_i,
-  input  logic         [RC_WAYS-1:0]                             pipe_arr_valid_s1_i,
-  input  logic         [RC_WAYS-1:0]                             pipe_arr_dirty_s1_i,
-  input  logic         [RC_PLRU_W-1:0]                           pipe_arr_plru_s1_i,
+    // Line state and pseudo-LRU of the set in S1
+    input  cha_rc_set_t                 pipe_arr_state_set_s1_i,
+    output logic        [  RC_WAYS-1:0] arr_pipe_valid_s1_o,
+    output logic        [  RC_WAYS-1:0] arr_pipe_dirty_s1_o,
+    output logic        [RC_PLRU_W-1:0] arr_pipe_plru_s1_o,
+    input  logic                        pipe_arr_state_wr_s1_i,
+    input  logic        [  RC_WAYS-1:0] pipe_arr_valid_s1_i,
+    input  logic        [  RC_WAYS-1:0] pipe_arr_dirty_s1_i,
+    input  logic        [RC_PLRU_W-1:0] pipe_arr_plru_s1_i,
 
-  // Abort of one home: its quarter of the sets
-  input  logic                                                   pipe_arr_clear_s1_i,
-  input  cha_rc_home_t                                           pipe_arr_clear_home_s1_i,
+    // Abort of one home: its quarter of the sets
+    input logic         pipe_arr_clear_s1_i,
+    input cha_rc_home_t pipe_arr_clear_home_s1_i,
 
-  // Data and poison macros, one per way and beat: S2 reads or writes, S3 writes
-  input  logic         [RC_WAYS-1:0][BEATS-1:0]                  pipe_arr_data_en_s2_i,
-  input  logic                                                   pipe_arr_data_we_s2_i,
-  input  cha_rc_set_t                                            pipe_arr_data_set_s2_i,
-  input  logic         [BEATS-1:0][DATA_W-1:0]                   pipe_arr_data_wr_s2_i,
-  input  logic         [BEATS-1:0][POISON_W-1:0]                 pipe_arr_poison_wr_s2_i,
-  input  logic         [RC_WAYS-1:0][BEATS-1:0]                  pipe_arr_data_we_s3_i,
-  input  cha_rc_set_t                                            pipe_arr_data_set_s3_i,
-  input  logic         [BEATS-1:0][DATA_W-1:0]                   pipe_arr_data_wr_s3_i,
-  input  logic         [BEATS-1:0][POISON_W-1:0]                 pipe_arr_poison_wr_s3_i,
-  output logic         [RC_WAYS-1:0][BEATS-1:0][DATA_W-1:0]      arr_pipe_data_s3_o,
-  output logic         [RC_WAYS-1:0][BEATS-1:0][POISON_W-1:0]    arr_pipe_poison_s3_o,
+    // Data and poison macros, one per way and beat: S2 reads or writes, S3 writes
+    input  logic        [RC_WAYS-1:0][   BEATS-1:0]               pipe_arr_data_en_s2_i,
+    input  logic                                                  pipe_arr_data_we_s2_i,
+    input  cha_rc_set_t                                           pipe_arr_data_set_s2_i,
+    input  logic        [  BEATS-1:0][  DATA_W-1:0]               pipe_arr_data_wr_s2_i,
+    input  logic        [  BEATS-1:0][POISON_W-1:0]               pipe_arr_poison_wr_s2_i,
+    input  logic        [RC_WAYS-1:0][   BEATS-1:0]               pipe_arr_data_we_s3_i,
+    input  cha_rc_set_t                                           pipe_arr_data_set_s3_i,
+    input  logic        [  BEATS-1:0][  DATA_W-1:0]               pipe_arr_data_wr_s3_i,
+    input  logic        [  BEATS-1:0][POISON_W-1:0]               pipe_arr_poison_wr_s3_i,
+    output logic        [RC_WAYS-1:0][   BEATS-1:0][  DATA_W-1:0] arr_pipe_data_s3_o,
+    output logic        [RC_WAYS-1:0][   BEATS-1:0][POISON_W-1:0] arr_pipe_poison_s3_o,
 
-  // Status
-  output logic         [RC_HOMES-1:0][RC_LINES_W-1:0]            arr_regs_lines_valid_o
+    // Status
+    output logic [RC_HOMES-1:0][RC_LINES_W-1:0] arr_regs_lines_valid_o
 );
 
   localparam int unsigned TAG_ROW_W = RC_WAYS * RC_CTAG_W;
@@ -62,24 +62,24 @@ module cha_rc_arrays
   end
 
   cha_ram_1r1w #(
-    .DEPTH(RC_SETS),
-    .WIDTH(TAG_ROW_W)
+      .DEPTH(RC_SETS),
+      .WIDTH(TAG_ROW_W)
   ) u_tag_ram (
-    .clk      (clk),
-    .rd_en_i  (pipe_arr_tag_rd_en_s0_i),
-    .rd_addr_i(pipe_arr_tag_rd_set_s0_i),
-    .rd_data_o(tag_rd_data),
-    .wr_en_i  (pipe_arr_tag_wr_en_s1_i),
-    .wr_addr_i(pipe_arr_tag_wr_set_s1_i),
-    .wr_data_i(tag_wr_data),
-    .wr_mask_i(tag_wr_mask)
+      .clk      (clk),
+      .rd_en_i  (pipe_arr_tag_rd_en_s0_i),
+      .rd_addr_i(pipe_arr_tag_rd_set_s0_i),
+      .rd_data_o(tag_rd_data),
+      .wr_en_i  (pipe_arr_tag_wr_en_s1_i),
+      .wr_addr_i(pipe_arr_tag_wr_set_s1_i),
+      .wr_data_i(tag_wr_data),
+      .wr_mask_i(tag_wr_mask)
   );
 
   assign arr_pipe_tags_s1_o = tag_rd_data;
 
   // Line state and pseudo-LRU
-  logic [RC_SETS-1:0][RC_WAYS-1:0] valid_q;
-  logic [RC_SETS-1:0][RC_WAYS-1:0] dirty_q;
+  logic [RC_SETS-1:0][  RC_WAYS-1:0] valid_q;
+  logic [RC_SETS-1:0][  RC_WAYS-1:0] dirty_q;
   logic [RC_SETS-1:0][RC_PLRU_W-1:0] plru_q;
 
   assign arr_pipe_valid_s1_o = valid_q[pipe_arr_state_set_s1_i];
@@ -93,7 +93,9 @@ module cha_rc_arrays
       plru_q  <= '0;
     end else begin
       for (int unsigned set = 0; set < RC_SETS; set++) begin
-        if (pipe_arr_clear_s1_i && (rc_set_home(cha_rc_set_t'(set)) == pipe_arr_clear_home_s1_i)) begin
+        if (pipe_arr_clear_s1_i && (rc_set_home(
+                cha_rc_set_t'(set)
+            ) == pipe_arr_clear_home_s1_i)) begin
           valid_q[set] <= '0;
           dirty_q[set] <= '0;
         end else if (pipe_arr_state_wr_s1_i && (pipe_arr_state_set_s1_i == cha_rc_set_t'(set))) begin
@@ -112,10 +114,16 @@ module cha_rc_arrays
   cha_rc_home_t state_home;
 
   assign state_home = rc_set_home(pipe_arr_state_set_s1_i);
-  assign line_added = pipe_arr_state_wr_s1_i
-      && ($countones(pipe_arr_valid_s1_i) > $countones(arr_pipe_valid_s1_o));
-  assign line_removed = pipe_arr_state_wr_s1_i
-      && ($countones(pipe_arr_valid_s1_i) < $countones(arr_pipe_valid_s1_o));
+  assign line_added = pipe_arr_state_wr_s1_i && ($countones(
+      pipe_arr_valid_s1_i
+  ) > $countones(
+      arr_pipe_valid_s1_o
+  ));
+  assign line_removed = pipe_arr_state_wr_s1_i && ($countones(
+      pipe_arr_valid_s1_i
+  ) < $countones(
+      arr_pipe_valid_s1_o
+  ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +141,8 @@ module cha_rc_arrays
   end
 
   always_comb begin
-    for (int unsigned home = 0; home < RC_HOMES; home++) arr_regs_lines_valid_o[home] = lines_q[home];
+    for (int unsigned home = 0; home < RC_HOMES; home++)
+    arr_regs_lines_valid_o[home] = lines_q[home];
   end
 
   // Data and poison macros
@@ -155,27 +164,27 @@ module cha_rc_arrays
       assign macro_poison = from_s3 ? pipe_arr_poison_wr_s3_i[beat] : pipe_arr_poison_wr_s2_i[beat];
 
       cha_ram_1rw #(
-        .DEPTH(RC_SETS),
-        .WIDTH(DATA_W)
+          .DEPTH(RC_SETS),
+          .WIDTH(DATA_W)
       ) u_data_ram (
-        .clk      (clk),
-        .en_i     (macro_en),
-        .we_i     (macro_we),
-        .addr_i   (macro_set),
-        .wr_data_i(macro_data),
-        .rd_data_o(arr_pipe_data_s3_o[way][beat])
+          .clk      (clk),
+          .en_i     (macro_en),
+          .we_i     (macro_we),
+          .addr_i   (macro_set),
+          .wr_data_i(macro_data),
+          .rd_data_o(arr_pipe_data_s3_o[way][beat])
       );
 
       cha_ram_1rw #(
-        .DEPTH(RC_SETS),
-        .WIDTH(POISON_W)
+          .DEPTH(RC_SETS),
+          .WIDTH(POISON_W)
       ) u_poison_ram (
-        .clk      (clk),
-        .en_i     (macro_en),
-        .we_i     (macro_we),
-        .addr_i   (macro_set),
-        .wr_data_i(macro_poison),
-        .rd_data_o(arr_pipe_poison_s3_o[way][beat])
+          .clk      (clk),
+          .en_i     (macro_en),
+          .we_i     (macro_we),
+          .addr_i   (macro_set),
+          .wr_data_i(macro_poison),
+          .rd_data_o(arr_pipe_poison_s3_o[way][beat])
       );
     end
   end

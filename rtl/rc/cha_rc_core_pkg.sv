@@ -47,7 +47,7 @@ package cha_rc_core_pkg;
 
   // Request payload kept per tag
   typedef struct packed {
-    logic [BE_W-1:0] byte_en;
+    logic [BE_W-1:0]   byte_en;
     logic [DATA_W-1:0] data;
   } cha_rc_payload_t;
 
@@ -59,5 +59,17 @@ package cha_rc_core_pkg;
     logic retry_done;
     logic unpark;
   } cha_rc_miss_update_t;
+
+  // Operation moving from S0 to S1
+  typedef struct packed {
+    cha_rc_pipe_op_e op;
+    cha_rc_miss_idx_t entry;
+    cha_rc_tag_t tag;
+    cha_line_t line;
+    logic beat;
+    cha_rc_acc_op_e opcode;
+    cha_rc_home_t home;
+    logic [TXN_ID_W-1:0] trk;
+  } cha_rc_s1_op_t;
 
 endpackage

@@ -5,100 +5,100 @@ module cha_rc_miss
   import cha_rc_pkg::*;
   import cha_rc_core_pkg::*;
 (
-  input  logic                                           clk,
-  input  logic                                           rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // New request entering the pipeline
-  input  logic                                           pipe_miss_new_valid_s0_i,
-  input  cha_rc_acc_req_t                                pipe_miss_new_req_s0_i,
+    // New request entering the pipeline
+    input logic            pipe_miss_new_valid_s0_i,
+    input cha_rc_acc_req_t pipe_miss_new_req_s0_i,
 
-  // Candidates for S0
-  output logic                                           miss_pipe_fill_valid_s0_o,
-  output cha_rc_cand_t                                   miss_pipe_fill_s0_o,
-  output logic                                           miss_pipe_replay_valid_s0_o,
-  output logic                                           miss_pipe_replay_error_s0_o,
-  output cha_rc_cand_t                                   miss_pipe_replay_s0_o,
-  output logic                                           miss_pipe_retry_valid_s0_o,
-  output cha_rc_cand_t                                   miss_pipe_retry_s0_o,
-  input  logic                                           pipe_miss_recall_valid_s0_i,
-  input  cha_line_t                                      pipe_miss_recall_line_s0_i,
-  output logic                                           miss_pipe_recall_blocked_s0_o,
-  input  logic                                           pipe_miss_take_fill_s0_i,
-  input  logic                                           pipe_miss_take_replay_s0_i,
-  input  logic                                           pipe_miss_take_retry_s0_i,
-  output cha_rc_payload_t                                miss_pipe_payload_s1_o,
-  output cha_rc_line_data_t                              miss_pipe_fill_line_s1_o,
+    // Candidates for S0
+    output logic              miss_pipe_fill_valid_s0_o,
+    output cha_rc_cand_t      miss_pipe_fill_s0_o,
+    output logic              miss_pipe_replay_valid_s0_o,
+    output logic              miss_pipe_replay_error_s0_o,
+    output cha_rc_cand_t      miss_pipe_replay_s0_o,
+    output logic              miss_pipe_retry_valid_s0_o,
+    output cha_rc_cand_t      miss_pipe_retry_s0_o,
+    input  logic              pipe_miss_recall_valid_s0_i,
+    input  cha_line_t         pipe_miss_recall_line_s0_i,
+    output logic              miss_pipe_recall_blocked_s0_o,
+    input  logic              pipe_miss_take_fill_s0_i,
+    input  logic              pipe_miss_take_replay_s0_i,
+    input  logic              pipe_miss_take_retry_s0_i,
+    output cha_rc_payload_t   miss_pipe_payload_s1_o,
+    output cha_rc_line_data_t miss_pipe_fill_line_s1_o,
 
-  // S1 lookups
-  input  cha_line_t                                      pipe_miss_lookup_line_s1_i,
-  output logic                                           miss_pipe_cam_hit_s1_o,
-  output logic                                           miss_pipe_cam_sent_s1_o,
-  output cha_rc_miss_idx_t                               miss_pipe_cam_entry_s1_o,
-  output logic                                           miss_pipe_park_hit_s1_o,
-  output logic                                           miss_pipe_parked_s1_o,
-  output logic                                           miss_pipe_free_s1_o,
-  input  cha_rc_miss_idx_t                               pipe_miss_entry_s1_i,
-  output logic                                           miss_pipe_entry_replay_s1_o,
+    // S1 lookups
+    input  cha_line_t        pipe_miss_lookup_line_s1_i,
+    output logic             miss_pipe_cam_hit_s1_o,
+    output logic             miss_pipe_cam_sent_s1_o,
+    output cha_rc_miss_idx_t miss_pipe_cam_entry_s1_o,
+    output logic             miss_pipe_park_hit_s1_o,
+    output logic             miss_pipe_parked_s1_o,
+    output logic             miss_pipe_free_s1_o,
+    input  cha_rc_miss_idx_t pipe_miss_entry_s1_i,
+    output logic             miss_pipe_entry_replay_s1_o,
 
-  // S1 update
-  input  cha_rc_miss_update_t                            pipe_miss_update_s1_i,
-  input  cha_rc_home_t                                   pipe_miss_abort_home_s1_i,
+    // S1 update
+    input cha_rc_miss_update_t pipe_miss_update_s1_i,
+    input cha_rc_home_t        pipe_miss_abort_home_s1_i,
 
-  // Writeback table
-  input  logic                                           wb_pipe_lookup_hit_i,
-  input  cha_rc_wb_idx_t                                 wb_pipe_lookup_entry_i,
-  input  logic                                           wb_pipe_reserve_ok_i,
-  output logic                                           miss_wb_reserve_o,
-  output logic               [RC_MISS_W:0]               miss_wb_release_count_o,
-  input  logic                                           wb_miss_free_valid_i,
-  input  cha_rc_wb_idx_t                                 wb_miss_free_entry_i,
+    // Writeback table
+    input  logic                         wb_pipe_lookup_hit_i,
+    input  cha_rc_wb_idx_t               wb_pipe_lookup_entry_i,
+    input  logic                         wb_pipe_reserve_ok_i,
+    output logic                         miss_wb_reserve_o,
+    output logic           [RC_MISS_W:0] miss_wb_release_count_o,
+    input  logic                         wb_miss_free_valid_i,
+    input  cha_rc_wb_idx_t               wb_miss_free_entry_i,
 
-  // Home ports
-  output logic               [RC_HOMES-1:0]              miss_home_req_valid_o,
-  input  logic               [RC_HOMES-1:0]              home_miss_req_ready_i,
-  output cha_rc_miss_req_t   [RC_HOMES-1:0]              miss_home_req_o,
-  input  logic               [RC_HOMES-1:0]              home_tbl_rsp_valid_i,
-  input  cha_rsp_t           [RC_HOMES-1:0]              home_tbl_rsp_i,
-  input  logic               [RC_HOMES-1:0]              home_miss_dat_valid_i,
-  output logic               [RC_HOMES-1:0]              miss_home_dat_ready_o,
-  input  cha_dat_t           [RC_HOMES-1:0]              home_miss_dat_i,
-  output logic               [RC_HOMES-1:0]              miss_home_ack_valid_o,
-  input  logic               [RC_HOMES-1:0]              home_miss_ack_ready_i,
-  output logic               [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
+    // Home ports
+    output logic             [RC_HOMES-1:0]               miss_home_req_valid_o,
+    input  logic             [RC_HOMES-1:0]               home_miss_req_ready_i,
+    output cha_rc_miss_req_t [RC_HOMES-1:0]               miss_home_req_o,
+    input  logic             [RC_HOMES-1:0]               home_tbl_rsp_valid_i,
+    input  cha_rsp_t         [RC_HOMES-1:0]               home_tbl_rsp_i,
+    input  logic             [RC_HOMES-1:0]               home_miss_dat_valid_i,
+    output logic             [RC_HOMES-1:0]               miss_home_dat_ready_o,
+    input  cha_dat_t         [RC_HOMES-1:0]               home_miss_dat_i,
+    output logic             [RC_HOMES-1:0]               miss_home_ack_valid_o,
+    input  logic             [RC_HOMES-1:0]               home_miss_ack_ready_i,
+    output logic             [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
 
-  // Timeouts, errors and status
-  input  logic                                           regs_all_timeout_tick_i,
-  output logic               [RC_HOMES-1:0]              miss_regs_err_valid_o,
-  output cha_rc_err_rec_t    [RC_HOMES-1:0]              miss_regs_err_rec_o,
-  output cha_rc_events_t                                 miss_regs_events_o,
-  output logic               [RC_HOMES-1:0]              miss_pipe_error_busy_o
+    // Timeouts, errors and status
+    input  logic                           regs_all_timeout_tick_i,
+    output logic            [RC_HOMES-1:0] miss_regs_err_valid_o,
+    output cha_rc_err_rec_t [RC_HOMES-1:0] miss_regs_err_rec_o,
+    output cha_rc_events_t                 miss_regs_events_o,
+    output logic            [RC_HOMES-1:0] miss_pipe_error_busy_o
 );
 
   localparam int unsigned AGE_W = 2;
   localparam logic [AGE_W-1:0] AGE_REPORT = 2'd2;
 
   // Entries
-  logic               [RC_MISS-1:0]             valid_q;
-  cha_rc_entry_kind_e [RC_MISS-1:0]             kind_q;
-  cha_line_t          [RC_MISS-1:0]             line_q;
-  logic               [RC_MISS-1:0]             reserved_q;
-  logic               [RC_MISS-1:0]             wb_wait_q;
-  cha_rc_wb_idx_t     [RC_MISS-1:0]             wb_entry_q;
-  logic               [RC_MISS-1:0]             sent_q;
-  logic               [RC_MISS-1:0][BEATS-1:0]  beats_q;
-  logic               [RC_MISS-1:0]             error_q;
+  logic               [RC_MISS-1:0]               valid_q;
+  cha_rc_entry_kind_e [RC_MISS-1:0]               kind_q;
+  cha_line_t          [RC_MISS-1:0]               line_q;
+  logic               [RC_MISS-1:0]               reserved_q;
+  logic               [RC_MISS-1:0]               wb_wait_q;
+  cha_rc_wb_idx_t     [RC_MISS-1:0]               wb_entry_q;
+  logic               [RC_MISS-1:0]               sent_q;
+  logic               [RC_MISS-1:0][   BEATS-1:0] beats_q;
+  logic               [RC_MISS-1:0]               error_q;
   logic               [RC_MISS-1:0][TXN_ID_W-1:0] trk_q;
-  logic               [RC_MISS-1:0]             acked_q;
-  logic               [RC_MISS-1:0]             fill_picked_q;
-  cha_rc_tag_t        [RC_MISS-1:0]             head_q;
-  cha_rc_tag_t        [RC_MISS-1:0]             tail_q;
-  cha_rc_tag_t        [RC_MISS-1:0]             cursor_q;
-  logic               [RC_MISS-1:0]             cursor_valid_q;
-  logic               [RC_MISS-1:0][AGE_W-1:0]  age_q;
-  logic               [RC_MISS-1:0]             timeout_pending_q;
+  logic               [RC_MISS-1:0]               acked_q;
+  logic               [RC_MISS-1:0]               fill_picked_q;
+  cha_rc_tag_t        [RC_MISS-1:0]               head_q;
+  cha_rc_tag_t        [RC_MISS-1:0]               tail_q;
+  cha_rc_tag_t        [RC_MISS-1:0]               cursor_q;
+  logic               [RC_MISS-1:0]               cursor_valid_q;
+  logic               [RC_MISS-1:0][   AGE_W-1:0] age_q;
+  logic               [RC_MISS-1:0]               timeout_pending_q;
 
-  cha_rc_home_t       [RC_MISS-1:0]             entry_home;
-  logic               [RC_MISS-1:0]             is_miss;
+  cha_rc_home_t       [RC_MISS-1:0]               entry_home;
+  logic               [RC_MISS-1:0]               is_miss;
 
   always_comb begin
     for (int unsigned e = 0; e < RC_MISS; e++) begin
@@ -123,30 +123,30 @@ module cha_rc_miss
   assign update = pipe_miss_update_s1_i;
 
   cha_rc_miss_tags u_tags (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .pipe_miss_new_valid_s0_i(pipe_miss_new_valid_s0_i),
-    .pipe_miss_new_req_s0_i  (pipe_miss_new_req_s0_i),
-    .miss_tags_rd_en_s0_i    (payload_rd_en),
-    .miss_tags_rd_tag_s0_i   (payload_rd_tag),
-    .tags_pipe_payload_s1_o  (miss_pipe_payload_s1_o),
-    .tags_miss_beat_o        (tag_beat),
-    .tags_miss_store_o       (tag_store),
-    .tags_miss_next_o        (tag_next),
-    .miss_tags_link_en_i     (link_en),
-    .miss_tags_link_tag_i    (link_tag),
-    .miss_tags_link_next_i   (update.tag),
-    .miss_tags_park_i        (update.act == MISS_ACT_PARK),
-    .miss_tags_unpark_i      (update.unpark),
-    .miss_tags_park_tag_i    (update.tag),
-    .tags_miss_parked_o      (parked),
-    .tags_miss_park_head_o   (park_head),
-    .tags_miss_park_line_o   (park_line),
-    .pipe_tags_lookup_line_s1_i(pipe_miss_lookup_line_s1_i),
-    .tags_pipe_park_hit_s1_o (miss_pipe_park_hit_s1_o)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .pipe_miss_new_valid_s0_i  (pipe_miss_new_valid_s0_i),
+      .pipe_miss_new_req_s0_i    (pipe_miss_new_req_s0_i),
+      .miss_tags_rd_en_s0_i      (payload_rd_en),
+      .miss_tags_rd_tag_s0_i     (payload_rd_tag),
+      .tags_pipe_payload_s1_o    (miss_pipe_payload_s1_o),
+      .tags_miss_beat_o          (tag_beat),
+      .tags_miss_store_o         (tag_store),
+      .tags_miss_next_o          (tag_next),
+      .miss_tags_link_en_i       (link_en),
+      .miss_tags_link_tag_i      (link_tag),
+      .miss_tags_link_next_i     (update.tag),
+      .miss_tags_park_i          (update.act == MISS_ACT_PARK),
+      .miss_tags_unpark_i        (update.unpark),
+      .miss_tags_park_tag_i      (update.tag),
+      .tags_miss_parked_o        (parked),
+      .tags_miss_park_head_o     (park_head),
+      .tags_miss_park_line_o     (park_line),
+      .pipe_tags_lookup_line_s1_i(pipe_miss_lookup_line_s1_i),
+      .tags_pipe_park_hit_s1_o   (miss_pipe_park_hit_s1_o)
   );
 
-  assign link_en = (update.act == MISS_ACT_JOIN);
+  assign link_en  = (update.act == MISS_ACT_JOIN);
   assign link_tag = tail_q[update.entry];
 
   // Fill buffer
@@ -160,21 +160,21 @@ module cha_rc_miss
   cha_rc_miss_idx_t beat_entry;
 
   cha_rc_miss_fill u_fill (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .home_miss_dat_valid_i  (home_miss_dat_valid_i),
-    .miss_home_dat_ready_o  (miss_home_dat_ready_o),
-    .home_miss_dat_i        (home_miss_dat_i),
-    .fill_miss_beat_valid_o (beat_valid),
-    .fill_miss_beat_home_o  (beat_home),
-    .fill_miss_beat_txn_o   (beat_txn),
-    .fill_miss_beat_trk_o   (beat_trk),
-    .fill_miss_beat_number_o(beat_number),
-    .fill_miss_beat_error_o (beat_error),
-    .miss_fill_write_i      (beat_accept && !beat_error),
-    .miss_fill_rd_en_s0_i   (pipe_miss_take_fill_s0_i),
-    .miss_fill_rd_entry_s0_i(miss_pipe_fill_s0_o.entry),
-    .fill_pipe_line_s1_o    (miss_pipe_fill_line_s1_o)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .home_miss_dat_valid_i  (home_miss_dat_valid_i),
+      .miss_home_dat_ready_o  (miss_home_dat_ready_o),
+      .home_miss_dat_i        (home_miss_dat_i),
+      .fill_miss_beat_valid_o (beat_valid),
+      .fill_miss_beat_home_o  (beat_home),
+      .fill_miss_beat_txn_o   (beat_txn),
+      .fill_miss_beat_trk_o   (beat_trk),
+      .fill_miss_beat_number_o(beat_number),
+      .fill_miss_beat_error_o (beat_error),
+      .miss_fill_write_i      (beat_accept && !beat_error),
+      .miss_fill_rd_en_s0_i   (pipe_miss_take_fill_s0_i),
+      .miss_fill_rd_entry_s0_i(miss_pipe_fill_s0_o.entry),
+      .fill_pipe_line_s1_o    (miss_pipe_fill_line_s1_o)
   );
 
   // Check an inbound beat against its entry
@@ -196,17 +196,17 @@ module cha_rc_miss
   cha_rc_miss_idx_t free_entry;
 
   always_comb begin
-    free_any = 1'b0;
+    free_any   = 1'b0;
     free_entry = '0;
     for (int e = RC_MISS - 1; e >= 0; e--) begin
       if (!valid_q[e]) begin
-        free_any = 1'b1;
+        free_any   = 1'b1;
         free_entry = cha_rc_miss_idx_t'(e);
       end
     end
   end
 
-  assign miss_pipe_free_s1_o = free_any;
+  assign miss_pipe_free_s1_o   = free_any;
   assign miss_pipe_parked_s1_o = parked;
 
   // Fill candidates, with the entry of a held recall first
@@ -215,7 +215,7 @@ module cha_rc_miss
   cha_rc_miss_idx_t fill_entry;
 
   always_comb begin
-    fill_ready = '0;
+    fill_ready   = '0;
     recall_match = '0;
     for (int unsigned e = 0; e < RC_MISS; e++) begin
       fill_ready[e] = is_miss[e] && acked_q[e] && !fill_picked_q[e];
@@ -365,12 +365,12 @@ module cha_rc_miss
       for (int e = RC_MISS - 1; e >= 0; e--) begin
         if (is_miss[e] && (entry_home[e] == cha_rc_home_t'(h)) && reserved_q[e] && !wb_wait_q[e]
             && !sent_q[e]) begin
-          offer_any[h] = 1'b1;
+          offer_any[h]   = 1'b1;
           offer_entry[h] = cha_rc_miss_idx_t'(e);
         end
         if (is_miss[e] && (entry_home[e] == cha_rc_home_t'(h)) && (beats_q[e] == '1) && !error_q[e]
             && !acked_q[e]) begin
-          ack_any[h] = 1'b1;
+          ack_any[h]   = 1'b1;
           ack_entry[h] = cha_rc_miss_idx_t'(e);
         end
       end
@@ -378,9 +378,9 @@ module cha_rc_miss
       if (ack_lock_q[h]) ack_entry[h] = ack_entry_q[h];
       miss_home_req_valid_o[h] = offer_lock_q[h] || offer_any[h];
       miss_home_req_o[h].entry = offer_entry[h];
-      miss_home_req_o[h].line = line_q[offer_entry[h]];
+      miss_home_req_o[h].line  = line_q[offer_entry[h]];
       miss_home_ack_valid_o[h] = ack_lock_q[h] || ack_any[h];
-      miss_home_ack_trk_o[h] = trk_q[ack_entry[h]];
+      miss_home_ack_trk_o[h]   = trk_q[ack_entry[h]];
     end
   end
 
@@ -394,7 +394,7 @@ module cha_rc_miss
       for (int unsigned h = 0; h < RC_HOMES; h++) begin
         if (abort_now && (pipe_miss_abort_home_s1_i == cha_rc_home_t'(h))) begin
           offer_lock_q[h] <= 1'b0;
-          ack_lock_q[h] <= 1'b0;
+          ack_lock_q[h]   <= 1'b0;
         end else begin
           offer_lock_q[h] <= miss_home_req_valid_o[h] && !home_miss_req_ready_i[h];
           offer_entry_q[h] <= offer_entry[h];
@@ -495,9 +495,9 @@ module cha_rc_miss
             MISS_ACT_ALLOC: begin
               if (free_entry == cha_rc_miss_idx_t'(e)) begin
                 valid_q[e] <= 1'b1;
-                line_q[e] <= update.line;
-                head_q[e] <= update.tag;
-                tail_q[e] <= update.tag;
+                line_q[e]  <= update.line;
+                head_q[e]  <= update.tag;
+                tail_q[e]  <= update.tag;
               end
             end
             MISS_ACT_JOIN: begin
@@ -550,7 +550,8 @@ module cha_rc_miss
           timeout_pending_q[e] <= 1'b0;
         end
 
-        if (pipe_miss_take_fill_s0_i && (fill_entry == cha_rc_miss_idx_t'(e))) fill_picked_q[e] <= 1'b1;
+        if (pipe_miss_take_fill_s0_i && (fill_entry == cha_rc_miss_idx_t'(e)))
+          fill_picked_q[e] <= 1'b1;
 
         // Abort ends every entry of the home with error responses
         if (abort_hit[e]) begin
@@ -583,7 +584,7 @@ module cha_rc_miss
       timeout_entry[h] = '0;
       for (int e = RC_MISS - 1; e >= 0; e--) begin
         if (timeout_pending_q[e] && valid_q[e] && (entry_home[e] == cha_rc_home_t'(h))) begin
-          timeout_any[h] = 1'b1;
+          timeout_any[h]   = 1'b1;
           timeout_entry[h] = cha_rc_miss_idx_t'(e);
         end
       end
@@ -615,15 +616,15 @@ module cha_rc_miss
       if (beat_event[h]) begin
         miss_regs_err_rec_o[h].code = beat_accept ? RC_ERR_ANSWER : RC_ERR_UNEXP_DATA;
         miss_regs_err_rec_o[h].line = beat_accept ? line_q[beat_entry] : '0;
-        miss_regs_err_rec_o[h].id = beat_accept ? beat_trk : beat_txn;
+        miss_regs_err_rec_o[h].id   = beat_accept ? beat_trk : beat_txn;
       end else if (rsp_pending_q[h]) begin
         miss_regs_err_rec_o[h].code = RC_ERR_UNEXP_RSP;
         miss_regs_err_rec_o[h].line = '0;
-        miss_regs_err_rec_o[h].id = rsp_id_q[h];
+        miss_regs_err_rec_o[h].id   = rsp_id_q[h];
       end else begin
         miss_regs_err_rec_o[h].code = RC_ERR_MISS_TIMEOUT;
         miss_regs_err_rec_o[h].line = line_q[timeout_entry[h]];
-        miss_regs_err_rec_o[h].id = rc_miss_txn(timeout_entry[h]);
+        miss_regs_err_rec_o[h].id   = rc_miss_txn(timeout_entry[h]);
       end
     end
   end

@@ -5,37 +5,37 @@ module cha_rc_miss_tags
   import cha_rc_pkg::*;
   import cha_rc_core_pkg::*;
 (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // New request entering the pipeline
-  input  logic                                   pipe_miss_new_valid_s0_i,
-  input  cha_rc_acc_req_t                        pipe_miss_new_req_s0_i,
+    // New request entering the pipeline
+    input logic            pipe_miss_new_valid_s0_i,
+    input cha_rc_acc_req_t pipe_miss_new_req_s0_i,
 
-  // Payload of a waiting request, read in S0
-  input  logic                                   miss_tags_rd_en_s0_i,
-  input  cha_rc_tag_t                            miss_tags_rd_tag_s0_i,
-  output cha_rc_payload_t                        tags_pipe_payload_s1_o,
+    // Payload of a waiting request, read in S0
+    input  logic            miss_tags_rd_en_s0_i,
+    input  cha_rc_tag_t     miss_tags_rd_tag_s0_i,
+    output cha_rc_payload_t tags_pipe_payload_s1_o,
 
-  // Per-tag fields
-  output logic            [RC_TAGS-1:0]          tags_miss_beat_o,
-  output logic            [RC_TAGS-1:0]          tags_miss_store_o,
-  output cha_rc_tag_t     [RC_TAGS-1:0]          tags_miss_next_o,
+    // Per-tag fields
+    output logic        [RC_TAGS-1:0] tags_miss_beat_o,
+    output logic        [RC_TAGS-1:0] tags_miss_store_o,
+    output cha_rc_tag_t [RC_TAGS-1:0] tags_miss_next_o,
 
-  // Link writes of the waiting lists
-  input  logic                                   miss_tags_link_en_i,
-  input  cha_rc_tag_t                            miss_tags_link_tag_i,
-  input  cha_rc_tag_t                            miss_tags_link_next_i,
+    // Link writes of the waiting lists
+    input logic        miss_tags_link_en_i,
+    input cha_rc_tag_t miss_tags_link_tag_i,
+    input cha_rc_tag_t miss_tags_link_next_i,
 
-  // Parked list: requests that found no free miss entry, or a line parked before them
-  input  logic                                   miss_tags_park_i,
-  input  logic                                   miss_tags_unpark_i,
-  input  cha_rc_tag_t                            miss_tags_park_tag_i,
-  output logic                                   tags_miss_parked_o,
-  output cha_rc_tag_t                            tags_miss_park_head_o,
-  output cha_line_t                              tags_miss_park_line_o,
-  input  cha_line_t                              pipe_tags_lookup_line_s1_i,
-  output logic                                   tags_pipe_park_hit_s1_o
+    // Parked list: requests that found no free miss entry, or a line parked before them
+    input  logic        miss_tags_park_i,
+    input  logic        miss_tags_unpark_i,
+    input  cha_rc_tag_t miss_tags_park_tag_i,
+    output logic        tags_miss_parked_o,
+    output cha_rc_tag_t tags_miss_park_head_o,
+    output cha_line_t   tags_miss_park_line_o,
+    input  cha_line_t   pipe_tags_lookup_line_s1_i,
+    output logic        tags_pipe_park_hit_s1_o
 );
 
   // Payload
@@ -45,17 +45,17 @@ module cha_rc_miss_tags
   assign new_payload.data = pipe_miss_new_req_s0_i.data;
 
   cha_ram_1r1w #(
-    .DEPTH(RC_TAGS),
-    .WIDTH($bits(cha_rc_payload_t))
+      .DEPTH(RC_TAGS),
+      .WIDTH($bits(cha_rc_payload_t))
   ) u_payload_ram (
-    .clk      (clk),
-    .rd_en_i  (miss_tags_rd_en_s0_i),
-    .rd_addr_i(miss_tags_rd_tag_s0_i),
-    .rd_data_o(tags_pipe_payload_s1_o),
-    .wr_en_i  (pipe_miss_new_valid_s0_i),
-    .wr_addr_i(pipe_miss_new_req_s0_i.tag),
-    .wr_data_i(new_payload),
-    .wr_mask_i('1)
+      .clk      (clk),
+      .rd_en_i  (miss_tags_rd_en_s0_i),
+      .rd_addr_i(miss_tags_rd_tag_s0_i),
+      .rd_data_o(tags_pipe_payload_s1_o),
+      .wr_en_i  (pipe_miss_new_valid_s0_i),
+      .wr_addr_i(pipe_miss_new_req_s0_i.tag),
+      .wr_data_i(new_payload),
+      .wr_mask_i('1)
   );
 
   // Line, beat and opcode of every tag
@@ -123,7 +123,8 @@ module cha_rc_miss_tags
   always_comb begin
     tags_pipe_park_hit_s1_o = 1'b0;
     for (int unsigned tag = 0; tag < RC_TAGS; tag++) begin
-      if (parked_q[tag] && (line_q[tag] == pipe_tags_lookup_line_s1_i)) tags_pipe_park_hit_s1_o = 1'b1;
+      if (parked_q[tag] && (line_q[tag] == pipe_tags_lookup_line_s1_i))
+        tags_pipe_park_hit_s1_o = 1'b1;
     end
   end
 

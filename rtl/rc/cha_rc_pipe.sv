@@ -5,78 +5,66 @@ module cha_rc_pipe
   import cha_rc_pkg::*;
   import cha_rc_core_pkg::*;
 (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Accelerator requests and responses
-  input  logic                                            cdc_pipe_req_valid_i,
-  output logic                                            pipe_cdc_req_ready_o,
-  input  cha_rc_acc_req_t                                 cdc_pipe_req_i,
-  output logic                                            pipe_cdc_rsp_valid_o,
-  output cha_rc_acc_rsp_t                                 pipe_cdc_rsp_o,
+    // Accelerator requests and responses
+    input  logic            cdc_pipe_req_valid_i,
+    output logic            pipe_cdc_req_ready_o,
+    input  cha_rc_acc_req_t cdc_pipe_req_i,
+    output logic            pipe_cdc_rsp_valid_o,
+    output cha_rc_acc_rsp_t pipe_cdc_rsp_o,
 
-  // Recalls and their answers
-  input  logic                                            home_pipe_recall_valid_i,
-  output logic                                            pipe_home_recall_ready_o,
-  input  cha_rc_recall_t                                  home_pipe_recall_i,
-  output logic                                            pipe_home_answer_valid_o,
-  output cha_rc_recall_answer_t                           pipe_home_answer_o,
+    // Recalls and their answers
+    input  logic                  home_pipe_recall_valid_i,
+    output logic                  pipe_home_recall_ready_o,
+    input  cha_rc_recall_t        home_pipe_recall_i,
+    output logic                  pipe_home_answer_valid_o,
+    output cha_rc_recall_answer_t pipe_home_answer_o,
 
-  // Miss table and home ports
-  output logic                  [RC_HOMES-1:0]            miss_home_req_valid_o,
-  input  logic                  [RC_HOMES-1:0]            home_miss_req_ready_i,
-  output cha_rc_miss_req_t      [RC_HOMES-1:0]            miss_home_req_o,
-  input  logic                  [RC_HOMES-1:0]            home_tbl_rsp_valid_i,
-  input  cha_rsp_t              [RC_HOMES-1:0]            home_tbl_rsp_i,
-  input  logic                  [RC_HOMES-1:0]            home_miss_dat_valid_i,
-  output logic                  [RC_HOMES-1:0]            miss_home_dat_ready_o,
-  input  cha_dat_t              [RC_HOMES-1:0]            home_miss_dat_i,
-  output logic                  [RC_HOMES-1:0]            miss_home_ack_valid_o,
-  input  logic                  [RC_HOMES-1:0]            home_miss_ack_ready_i,
-  output logic                  [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
+    // Miss table and home ports
+    output logic             [RC_HOMES-1:0]               miss_home_req_valid_o,
+    input  logic             [RC_HOMES-1:0]               home_miss_req_ready_i,
+    output cha_rc_miss_req_t [RC_HOMES-1:0]               miss_home_req_o,
+    input  logic             [RC_HOMES-1:0]               home_tbl_rsp_valid_i,
+    input  cha_rsp_t         [RC_HOMES-1:0]               home_tbl_rsp_i,
+    input  logic             [RC_HOMES-1:0]               home_miss_dat_valid_i,
+    output logic             [RC_HOMES-1:0]               miss_home_dat_ready_o,
+    input  cha_dat_t         [RC_HOMES-1:0]               home_miss_dat_i,
+    output logic             [RC_HOMES-1:0]               miss_home_ack_valid_o,
+    input  logic             [RC_HOMES-1:0]               home_miss_ack_ready_i,
+    output logic             [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
 
-  // Writeback table
-  input  logic                                            wb_pipe_reserve_ok_i,
-  output logic                                            pipe_wb_reserve_o,
-  output logic                                            pipe_wb_release_o,
-  output logic                  [RC_MISS_W:0]             pipe_wb_release_count_o,
-  output cha_line_t                                       pipe_wb_lookup_line_o,
-  input  logic                                            wb_pipe_lookup_hit_i,
-  input  cha_rc_wb_idx_t                                  wb_pipe_lookup_entry_i,
-  input  logic                                            wb_pipe_lookup_writeback_i,
-  input  logic                                            wb_miss_free_valid_i,
-  input  cha_rc_wb_idx_t                                  wb_miss_free_entry_i,
-  output logic                                            pipe_wb_victim_valid_o,
-  output cha_rc_victim_t                                  pipe_wb_victim_o,
-  output logic                                            pipe_wb_recall_valid_o,
-  output cha_rc_wb_idx_t                                  pipe_wb_recall_entry_o,
-  input  cha_rc_line_data_t                               wb_pipe_recall_data_i,
+    // Writeback table
+    input  logic                            wb_pipe_reserve_ok_i,
+    output logic                            pipe_wb_reserve_o,
+    output logic                            pipe_wb_release_o,
+    output logic              [RC_MISS_W:0] pipe_wb_release_count_o,
+    output cha_line_t                       pipe_wb_lookup_line_o,
+    input  logic                            wb_pipe_lookup_hit_i,
+    input  cha_rc_wb_idx_t                  wb_pipe_lookup_entry_i,
+    input  logic                            wb_pipe_lookup_writeback_i,
+    input  logic                            wb_miss_free_valid_i,
+    input  cha_rc_wb_idx_t                  wb_miss_free_entry_i,
+    output logic                            pipe_wb_victim_valid_o,
+    output cha_rc_victim_t                  pipe_wb_victim_o,
+    output logic                            pipe_wb_recall_valid_o,
+    output cha_rc_wb_idx_t                  pipe_wb_recall_entry_o,
+    input  cha_rc_line_data_t               wb_pipe_recall_data_i,
 
-  // Abort, timeouts, errors, events and status
-  input  logic                  [RC_HOMES-1:0]            home_abort_i,
-  output logic                  [RC_HOMES-1:0]            pipe_regs_abort_busy_o,
-  input  logic                                            regs_all_timeout_tick_i,
-  output logic                  [RC_HOMES-1:0]            miss_regs_err_valid_o,
-  output cha_rc_err_rec_t       [RC_HOMES-1:0]            miss_regs_err_rec_o,
-  output logic                                            pipe_regs_err_valid_o,
-  output cha_rc_err_rec_t                                 pipe_regs_err_rec_o,
-  output cha_rc_events_t                                  pipe_regs_events_o,
-  output logic                  [RC_HOMES-1:0][RC_LINES_W-1:0] pipe_regs_lines_valid_o
+    // Abort, timeouts, errors, events and status
+    input  logic            [RC_HOMES-1:0]                 home_abort_i,
+    output logic            [RC_HOMES-1:0]                 pipe_regs_abort_busy_o,
+    input  logic                                           regs_all_timeout_tick_i,
+    output logic            [RC_HOMES-1:0]                 miss_regs_err_valid_o,
+    output cha_rc_err_rec_t [RC_HOMES-1:0]                 miss_regs_err_rec_o,
+    output logic                                           pipe_regs_err_valid_o,
+    output cha_rc_err_rec_t                                pipe_regs_err_rec_o,
+    output cha_rc_events_t                                 pipe_regs_events_o,
+    output logic            [RC_HOMES-1:0][RC_LINES_W-1:0] pipe_regs_lines_valid_o
 );
 
   typedef logic [RC_WAYS-1:0][BEATS-1:0] macro_mask_t;
-
-  // Operation moving from S0 to S1
-  typedef struct packed {
-    cha_rc_pipe_op_e op;
-    cha_rc_miss_idx_t entry;
-    cha_rc_tag_t tag;
-    cha_line_t line;
-    logic beat;
-    cha_rc_acc_op_e opcode;
-    cha_rc_home_t home;
-    logic [TXN_ID_W-1:0] trk;
-  } s1_op_t;
 
   // Operation in S2 and S3
   typedef struct packed {
@@ -103,9 +91,7 @@ module cha_rc_pipe
     logic error_op;
   } late_op_t;
 
-  // --------------------------------------------------------------------------
   // Miss table and arrays
-  // --------------------------------------------------------------------------
 
   logic miss_fill_valid;
   cha_rc_cand_t miss_fill;
@@ -133,64 +119,64 @@ module cha_rc_pipe
   logic [RC_MISS_W:0] miss_release_count;
   cha_rc_events_t miss_events;
   logic [RC_HOMES-1:0] miss_error_busy;
-  s1_op_t s1_q;
+  cha_rc_s1_op_t s1_q;
   logic s1_valid_q;
   cha_rc_home_t home_s1;
 
   cha_rc_miss u_miss (
-    .clk                          (clk),
-    .rst_n                        (rst_n),
-    .pipe_miss_new_valid_s0_i     (take_new),
-    .pipe_miss_new_req_s0_i       (cdc_pipe_req_i),
-    .miss_pipe_fill_valid_s0_o    (miss_fill_valid),
-    .miss_pipe_fill_s0_o          (miss_fill),
-    .miss_pipe_replay_valid_s0_o  (miss_replay_valid),
-    .miss_pipe_replay_error_s0_o  (miss_replay_error),
-    .miss_pipe_replay_s0_o        (miss_replay),
-    .miss_pipe_retry_valid_s0_o   (miss_retry_valid),
-    .miss_pipe_retry_s0_o         (miss_retry),
-    .pipe_miss_recall_valid_s0_i  (home_pipe_recall_valid_i),
-    .pipe_miss_recall_line_s0_i   (home_pipe_recall_i.line),
-    .miss_pipe_recall_blocked_s0_o(recall_blocked),
-    .pipe_miss_take_fill_s0_i     (take_fill),
-    .pipe_miss_take_replay_s0_i   (take_replay),
-    .pipe_miss_take_retry_s0_i    (take_retry),
-    .miss_pipe_payload_s1_o       (waiting_payload_s1),
-    .miss_pipe_fill_line_s1_o     (fill_line_s1),
-    .pipe_miss_lookup_line_s1_i   (s1_q.line),
-    .miss_pipe_cam_hit_s1_o       (cam_hit_s1),
-    .miss_pipe_cam_sent_s1_o      (cam_sent_s1),
-    .miss_pipe_cam_entry_s1_o     (cam_entry_s1),
-    .miss_pipe_park_hit_s1_o      (park_hit_s1),
-    .miss_pipe_parked_s1_o        (parked_s1),
-    .miss_pipe_free_s1_o          (free_s1),
-    .pipe_miss_entry_s1_i         (s1_q.entry),
-    .miss_pipe_entry_replay_s1_o  (entry_replay_s1),
-    .pipe_miss_update_s1_i        (miss_update),
-    .pipe_miss_abort_home_s1_i    (home_s1),
-    .wb_pipe_lookup_hit_i         (wb_pipe_lookup_hit_i),
-    .wb_pipe_lookup_entry_i       (wb_pipe_lookup_entry_i),
-    .wb_pipe_reserve_ok_i         (wb_pipe_reserve_ok_i),
-    .miss_wb_reserve_o            (pipe_wb_reserve_o),
-    .miss_wb_release_count_o      (miss_release_count),
-    .wb_miss_free_valid_i         (wb_miss_free_valid_i),
-    .wb_miss_free_entry_i         (wb_miss_free_entry_i),
-    .miss_home_req_valid_o        (miss_home_req_valid_o),
-    .home_miss_req_ready_i        (home_miss_req_ready_i),
-    .miss_home_req_o              (miss_home_req_o),
-    .home_tbl_rsp_valid_i         (home_tbl_rsp_valid_i),
-    .home_tbl_rsp_i               (home_tbl_rsp_i),
-    .home_miss_dat_valid_i        (home_miss_dat_valid_i),
-    .miss_home_dat_ready_o        (miss_home_dat_ready_o),
-    .home_miss_dat_i              (home_miss_dat_i),
-    .miss_home_ack_valid_o        (miss_home_ack_valid_o),
-    .home_miss_ack_ready_i        (home_miss_ack_ready_i),
-    .miss_home_ack_trk_o          (miss_home_ack_trk_o),
-    .regs_all_timeout_tick_i      (regs_all_timeout_tick_i),
-    .miss_regs_err_valid_o        (miss_regs_err_valid_o),
-    .miss_regs_err_rec_o          (miss_regs_err_rec_o),
-    .miss_regs_events_o           (miss_events),
-    .miss_pipe_error_busy_o       (miss_error_busy)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .pipe_miss_new_valid_s0_i     (take_new),
+      .pipe_miss_new_req_s0_i       (cdc_pipe_req_i),
+      .miss_pipe_fill_valid_s0_o    (miss_fill_valid),
+      .miss_pipe_fill_s0_o          (miss_fill),
+      .miss_pipe_replay_valid_s0_o  (miss_replay_valid),
+      .miss_pipe_replay_error_s0_o  (miss_replay_error),
+      .miss_pipe_replay_s0_o        (miss_replay),
+      .miss_pipe_retry_valid_s0_o   (miss_retry_valid),
+      .miss_pipe_retry_s0_o         (miss_retry),
+      .pipe_miss_recall_valid_s0_i  (home_pipe_recall_valid_i),
+      .pipe_miss_recall_line_s0_i   (home_pipe_recall_i.line),
+      .miss_pipe_recall_blocked_s0_o(recall_blocked),
+      .pipe_miss_take_fill_s0_i     (take_fill),
+      .pipe_miss_take_replay_s0_i   (take_replay),
+      .pipe_miss_take_retry_s0_i    (take_retry),
+      .miss_pipe_payload_s1_o       (waiting_payload_s1),
+      .miss_pipe_fill_line_s1_o     (fill_line_s1),
+      .pipe_miss_lookup_line_s1_i   (s1_q.line),
+      .miss_pipe_cam_hit_s1_o       (cam_hit_s1),
+      .miss_pipe_cam_sent_s1_o      (cam_sent_s1),
+      .miss_pipe_cam_entry_s1_o     (cam_entry_s1),
+      .miss_pipe_park_hit_s1_o      (park_hit_s1),
+      .miss_pipe_parked_s1_o        (parked_s1),
+      .miss_pipe_free_s1_o          (free_s1),
+      .pipe_miss_entry_s1_i         (s1_q.entry),
+      .miss_pipe_entry_replay_s1_o  (entry_replay_s1),
+      .pipe_miss_update_s1_i        (miss_update),
+      .pipe_miss_abort_home_s1_i    (home_s1),
+      .wb_pipe_lookup_hit_i         (wb_pipe_lookup_hit_i),
+      .wb_pipe_lookup_entry_i       (wb_pipe_lookup_entry_i),
+      .wb_pipe_reserve_ok_i         (wb_pipe_reserve_ok_i),
+      .miss_wb_reserve_o            (pipe_wb_reserve_o),
+      .miss_wb_release_count_o      (miss_release_count),
+      .wb_miss_free_valid_i         (wb_miss_free_valid_i),
+      .wb_miss_free_entry_i         (wb_miss_free_entry_i),
+      .miss_home_req_valid_o        (miss_home_req_valid_o),
+      .home_miss_req_ready_i        (home_miss_req_ready_i),
+      .miss_home_req_o              (miss_home_req_o),
+      .home_tbl_rsp_valid_i         (home_tbl_rsp_valid_i),
+      .home_tbl_rsp_i               (home_tbl_rsp_i),
+      .home_miss_dat_valid_i        (home_miss_dat_valid_i),
+      .miss_home_dat_ready_o        (miss_home_dat_ready_o),
+      .home_miss_dat_i              (home_miss_dat_i),
+      .miss_home_ack_valid_o        (miss_home_ack_valid_o),
+      .home_miss_ack_ready_i        (home_miss_ack_ready_i),
+      .miss_home_ack_trk_o          (miss_home_ack_trk_o),
+      .regs_all_timeout_tick_i      (regs_all_timeout_tick_i),
+      .miss_regs_err_valid_o        (miss_regs_err_valid_o),
+      .miss_regs_err_rec_o          (miss_regs_err_rec_o),
+      .miss_regs_events_o           (miss_events),
+      .miss_pipe_error_busy_o       (miss_error_busy)
   );
 
   logic tag_rd_en_s0;
@@ -219,135 +205,86 @@ module cha_rc_pipe
   logic s3_valid_q;
 
   cha_rc_arrays u_arrays (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .pipe_arr_tag_rd_en_s0_i (tag_rd_en_s0),
-    .pipe_arr_tag_rd_set_s0_i(tag_rd_set_s0),
-    .arr_pipe_tags_s1_o      (arr_tags_s1),
-    .pipe_arr_tag_wr_en_s1_i (tag_wr_en_s1),
-    .pipe_arr_tag_wr_set_s1_i(rc_line_set(s1_q.line)),
-    .pipe_arr_tag_wr_way_s1_i(fill_way_s1),
-    .pipe_arr_tag_wr_ctag_s1_i(rc_line_ctag(s1_q.line)),
-    .pipe_arr_state_set_s1_i (rc_line_set(s1_q.line)),
-    .arr_pipe_valid_s1_o     (valid_s1),
-    .arr_pipe_dirty_s1_o     (dirty_s1),
-    .arr_pipe_plru_s1_o      (plru_s1),
-    .pipe_arr_state_wr_s1_i  (state_wr_s1),
-    .pipe_arr_valid_s1_i     (new_valid_s1),
-    .pipe_arr_dirty_s1_i     (new_dirty_s1),
-    .pipe_arr_plru_s1_i      (new_plru_s1),
-    .pipe_arr_clear_s1_i     (abort_s1),
-    .pipe_arr_clear_home_s1_i(home_s1),
-    .pipe_arr_data_en_s2_i   (data_en_s2),
-    .pipe_arr_data_we_s2_i   (data_we_s2),
-    .pipe_arr_data_set_s2_i  (s2_q.set),
-    .pipe_arr_data_wr_s2_i   (line_s2_q.data),
-    .pipe_arr_poison_wr_s2_i (line_s2_q.poison),
-    .pipe_arr_data_we_s3_i   (data_we_s3),
-    .pipe_arr_data_set_s3_i  (s3_q.set),
-    .pipe_arr_data_wr_s3_i   (write_s3.data),
-    .pipe_arr_poison_wr_s3_i (write_s3.poison),
-    .arr_pipe_data_s3_o      (arr_data_s3),
-    .arr_pipe_poison_s3_o    (arr_poison_s3),
-    .arr_regs_lines_valid_o  (pipe_regs_lines_valid_o)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pipe_arr_tag_rd_en_s0_i  (tag_rd_en_s0),
+      .pipe_arr_tag_rd_set_s0_i (tag_rd_set_s0),
+      .arr_pipe_tags_s1_o       (arr_tags_s1),
+      .pipe_arr_tag_wr_en_s1_i  (tag_wr_en_s1),
+      .pipe_arr_tag_wr_set_s1_i (rc_line_set(s1_q.line)),
+      .pipe_arr_tag_wr_way_s1_i (fill_way_s1),
+      .pipe_arr_tag_wr_ctag_s1_i(rc_line_ctag(s1_q.line)),
+      .pipe_arr_state_set_s1_i  (rc_line_set(s1_q.line)),
+      .arr_pipe_valid_s1_o      (valid_s1),
+      .arr_pipe_dirty_s1_o      (dirty_s1),
+      .arr_pipe_plru_s1_o       (plru_s1),
+      .pipe_arr_state_wr_s1_i   (state_wr_s1),
+      .pipe_arr_valid_s1_i      (new_valid_s1),
+      .pipe_arr_dirty_s1_i      (new_dirty_s1),
+      .pipe_arr_plru_s1_i       (new_plru_s1),
+      .pipe_arr_clear_s1_i      (abort_s1),
+      .pipe_arr_clear_home_s1_i (home_s1),
+      .pipe_arr_data_en_s2_i    (data_en_s2),
+      .pipe_arr_data_we_s2_i    (data_we_s2),
+      .pipe_arr_data_set_s2_i   (s2_q.set),
+      .pipe_arr_data_wr_s2_i    (line_s2_q.data),
+      .pipe_arr_poison_wr_s2_i  (line_s2_q.poison),
+      .pipe_arr_data_we_s3_i    (data_we_s3),
+      .pipe_arr_data_set_s3_i   (s3_q.set),
+      .pipe_arr_data_wr_s3_i    (write_s3.data),
+      .pipe_arr_poison_wr_s3_i  (write_s3.poison),
+      .arr_pipe_data_s3_o       (arr_data_s3),
+      .arr_pipe_poison_s3_o     (arr_poison_s3),
+      .arr_regs_lines_valid_o   (pipe_regs_lines_valid_o)
   );
 
-  // --------------------------------------------------------------------------
   // S0: pick one operation
-  // --------------------------------------------------------------------------
 
   logic s1_stall;
   logic s1_go;
   logic s0_enable;
-  logic [RC_HOMES-1:0] abort_pending_q;
-  logic abort_any;
-  cha_rc_home_t abort_home;
   logic take_abort;
-  logic recall_ok;
-  logic fill_first;
-  logic recall_first;
-  logic recall_turn_q;
   logic take_any;
-  s1_op_t s0_op;
+  logic [RC_HOMES-1:0] abort_pending;
+  cha_rc_s1_op_t s0_op;
 
   assign s1_go = s1_valid_q && !s1_stall;
   assign s0_enable = !(s1_valid_q && s1_stall) && !abort_s1;
 
-  always_comb begin
-    abort_any = (abort_pending_q != '0);
-    abort_home = '0;
-    for (int h = RC_HOMES - 1; h >= 0; h--) begin
-      if (abort_pending_q[h]) abort_home = cha_rc_home_t'(h);
-    end
-  end
-
-  // Fills and recalls take turns; a recall held by an acknowledged miss sends its fill first
-  assign recall_ok = home_pipe_recall_valid_i && !recall_blocked;
-  assign fill_first = miss_fill_valid && (recall_blocked || !recall_ok || !recall_turn_q);
-  assign recall_first = recall_ok && !fill_first;
-
-  assign take_abort = s0_enable && abort_any;
-  assign take_fill = s0_enable && !abort_any && fill_first;
-  assign take_recall = s0_enable && !abort_any && recall_first;
-  assign take_replay = s0_enable && !abort_any && !fill_first && !recall_first && miss_replay_valid;
-  assign take_retry = s0_enable && !abort_any && !fill_first && !recall_first && !miss_replay_valid
-      && miss_retry_valid;
-  assign take_new = s0_enable && !abort_any && !fill_first && !recall_first && !miss_replay_valid
-      && !miss_retry_valid && cdc_pipe_req_valid_i;
-  assign take_any = take_abort || take_fill || take_recall || take_replay || take_retry || take_new;
+  cha_rc_pipe_pick u_pick (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .pipe_pick_enable_s0_i        (s0_enable),
+      .home_abort_i                 (home_abort_i),
+      .cdc_pipe_req_valid_i         (cdc_pipe_req_valid_i),
+      .cdc_pipe_req_opcode_i        (cdc_pipe_req_i.opcode),
+      .cdc_pipe_req_tag_i           (cdc_pipe_req_i.tag),
+      .cdc_pipe_req_addr_i          (cdc_pipe_req_i.addr),
+      .home_pipe_recall_valid_i     (home_pipe_recall_valid_i),
+      .home_pipe_recall_i           (home_pipe_recall_i),
+      .miss_pipe_fill_valid_s0_i    (miss_fill_valid),
+      .miss_pipe_fill_s0_i          (miss_fill),
+      .miss_pipe_replay_valid_s0_i  (miss_replay_valid),
+      .miss_pipe_replay_error_s0_i  (miss_replay_error),
+      .miss_pipe_replay_s0_i        (miss_replay),
+      .miss_pipe_retry_valid_s0_i   (miss_retry_valid),
+      .miss_pipe_retry_s0_i         (miss_retry),
+      .miss_pipe_recall_blocked_s0_i(recall_blocked),
+      .pick_take_abort_s0_o         (take_abort),
+      .pick_take_fill_s0_o          (take_fill),
+      .pick_take_recall_s0_o        (take_recall),
+      .pick_take_replay_s0_o        (take_replay),
+      .pick_take_retry_s0_o         (take_retry),
+      .pick_take_new_s0_o           (take_new),
+      .pick_take_any_s0_o           (take_any),
+      .pick_op_s0_o                 (s0_op),
+      .pick_abort_pending_o         (abort_pending)
+  );
 
   assign pipe_cdc_req_ready_o = take_new;
   assign pipe_home_recall_ready_o = take_recall;
-
-  cha_rc_cand_t cand_s0;
-
-  assign cand_s0 = take_fill ? miss_fill : take_replay ? miss_replay : miss_retry;
-
-  always_comb begin
-    s0_op = '0;
-    if (take_abort) begin
-      s0_op.op = PIPE_OP_ABORT;
-      s0_op.home = abort_home;
-    end else if (take_fill || take_replay || take_retry) begin
-      s0_op.op = take_fill ? PIPE_OP_FILL : take_retry ? PIPE_OP_RETRY
-          : miss_replay_error ? PIPE_OP_ERROR : PIPE_OP_REPLAY;
-      s0_op.entry = cand_s0.entry;
-      s0_op.tag = cand_s0.tag;
-      s0_op.line = cand_s0.line;
-      s0_op.beat = cand_s0.beat;
-      s0_op.opcode = cand_s0.opcode;
-      s0_op.home = rc_line_home(cand_s0.line);
-    end else if (take_recall) begin
-      s0_op.op = PIPE_OP_RECALL;
-      s0_op.line = home_pipe_recall_i.line;
-      s0_op.home = home_pipe_recall_i.home;
-      s0_op.trk = home_pipe_recall_i.trk_id;
-    end else if (take_new) begin
-      s0_op.op = PIPE_OP_NEW;
-      s0_op.tag = cdc_pipe_req_i.tag;
-      s0_op.line = rc_addr_line(cdc_pipe_req_i.addr);
-      s0_op.beat = rc_addr_beat(cdc_pipe_req_i.addr);
-      s0_op.opcode = cdc_pipe_req_i.opcode;
-      s0_op.home = rc_line_home(rc_addr_line(cdc_pipe_req_i.addr));
-    end
-  end
-
   assign tag_rd_en_s0 = take_any && !take_abort;
   assign tag_rd_set_s0 = rc_line_set(s0_op.line);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_pending_q <= '0;
-      recall_turn_q <= 1'b0;
-    end else begin
-      for (int unsigned h = 0; h < RC_HOMES; h++) begin
-        if (home_abort_i[h]) abort_pending_q[h] <= 1'b1;
-        else if (take_abort && (abort_home == cha_rc_home_t'(h))) abort_pending_q[h] <= 1'b0;
-      end
-      if (take_fill) recall_turn_q <= 1'b1;
-      else if (take_recall) recall_turn_q <= 1'b0;
-    end
-  end
 
   // S1 registers; an operation of a home aborted while it is in flight is marked killed
   logic s1_killed_q;
@@ -363,7 +300,7 @@ module cha_rc_pipe
       s1_q <= s0_op;
       s1_killed_q <= home_abort_i[s0_op.home] && !take_abort;
     end else if (s1_go || !s1_valid_q) begin
-      s1_valid_q <= 1'b0;
+      s1_valid_q  <= 1'b0;
       s1_killed_q <= 1'b0;
     end else begin
       s1_killed_q <= s1_killed_q || home_abort_i[home_s1];
@@ -377,9 +314,7 @@ module cha_rc_pipe
     end
   end
 
-  // --------------------------------------------------------------------------
   // S1: compare tags, look up the miss and writeback tables, decide
-  // --------------------------------------------------------------------------
 
   cha_rc_set_t set_s1;
   cha_rc_ctag_t ctag_s1;
@@ -430,11 +365,11 @@ module cha_rc_pipe
   end
 
   cha_rc_plru u_plru (
-    .plru_i       (plru_s1),
-    .touch_valid_i(touch_s1),
-    .touch_way_i  (touch_way_s1),
-    .victim_way_o (plru_way_s1),
-    .plru_o       (new_plru_s1)
+      .plru_i       (plru_s1),
+      .touch_valid_i(touch_s1),
+      .touch_way_i  (touch_way_s1),
+      .victim_way_o (plru_way_s1),
+      .plru_o       (new_plru_s1)
   );
 
   assign fill_way_s1 = any_invalid_s1 ? invalid_way_s1 : plru_way_s1;
@@ -552,10 +487,10 @@ module cha_rc_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bypass_valid_q <= 1'b0;
-      bypass_tags_q <= '0;
+      bypass_tags_q  <= '0;
     end else if (take_any) begin
       bypass_valid_q <= tag_wr_en_s1 && (tag_rd_set_s0 == set_s1);
-      bypass_tags_q <= written_tags_s1;
+      bypass_tags_q  <= written_tags_s1;
     end
   end
 
@@ -572,7 +507,7 @@ module cha_rc_pipe
       else if (is_error_s1 || replay_hit_s1) miss_update.act = MISS_ACT_POP;
       else if (replay_remiss_s1) miss_update.act = MISS_ACT_REMISS;
       else if (req_join_s1) begin
-        miss_update.act = MISS_ACT_JOIN;
+        miss_update.act   = MISS_ACT_JOIN;
         miss_update.entry = cam_entry_s1;
       end else if (req_alloc_s1) miss_update.act = MISS_ACT_ALLOC;
       else if (req_park_s1) miss_update.act = MISS_ACT_PARK;
@@ -581,7 +516,7 @@ module cha_rc_pipe
     end
   end
 
-  assign pipe_wb_lookup_line_o = s1_q.line;
+  assign pipe_wb_lookup_line_o  = s1_q.line;
   assign pipe_wb_recall_valid_o = s1_go && recall_wb_s1 && !killed_s1;
   assign pipe_wb_recall_entry_o = wb_pipe_lookup_entry_i;
 
@@ -596,14 +531,12 @@ module cha_rc_pipe
     if (head_writes_s1) begin
       fill_merged_s1.data[s1_q.beat] = (fill_line_s1.data[s1_q.beat] & ~store_mask_s1)
           | (payload_s1.data & store_mask_s1);
-      fill_merged_s1.poison[s1_q.beat] = merge_poison(fill_line_s1.poison[s1_q.beat], '0,
-                                                      payload_s1.byte_en);
+      fill_merged_s1.poison[s1_q.beat] =
+          merge_poison(fill_line_s1.poison[s1_q.beat], '0, payload_s1.byte_en);
     end
   end
 
-  // --------------------------------------------------------------------------
   // S2: data array access and the writeback table's recall data
-  // --------------------------------------------------------------------------
 
   late_op_t s2_next;
   macro_mask_t s2_access_next;
@@ -642,7 +575,7 @@ module cha_rc_pipe
   // Macros used in S2: loads, recalls and dirty victims read; full stores and other fills write
   always_comb begin
     s2_access_next = use_s1;
-    s2_write_next = (complete_hit_s1 && full_store_s1) || (is_fill_s1 && !victim_dirty_s1);
+    s2_write_next  = (complete_hit_s1 && full_store_s1) || (is_fill_s1 && !victim_dirty_s1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -675,7 +608,7 @@ module cha_rc_pipe
         line_s2_q <= fill_merged_s1;
       end else begin
         for (int unsigned beat = 0; beat < BEATS; beat++) begin
-          line_s2_q.data[beat] <= payload_s1.data;
+          line_s2_q.data[beat]   <= payload_s1.data;
           line_s2_q.poison[beat] <= '0;
         end
       end
@@ -686,9 +619,7 @@ module cha_rc_pipe
   assign data_en_s2 = s2_access_q;
   assign data_we_s2 = s2_write_q;
 
-  // --------------------------------------------------------------------------
   // S3: merge writes, responses, recall answers and victims
-  // --------------------------------------------------------------------------
 
   logic s3_killed_q;
   logic killed_s3;
@@ -721,7 +652,7 @@ module cha_rc_pipe
 
   always_comb begin
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
-      array_line_s3.data[beat] = arr_data_s3[s3_q.way][beat];
+      array_line_s3.data[beat]   = arr_data_s3[s3_q.way][beat];
       array_line_s3.poison[beat] = arr_poison_s3[s3_q.way][beat];
     end
   end
@@ -733,7 +664,7 @@ module cha_rc_pipe
 
   always_comb begin
     data_we_s3 = '0;
-    write_s3 = line_s3_q;
+    write_s3   = line_s3_q;
     if (s3_valid_q) data_we_s3[s3_q.way] = s3_q.s3_write_beats;
     if (s3_q.merge_store) begin
       for (int unsigned beat = 0; beat < BEATS; beat++) begin
@@ -752,10 +683,10 @@ module cha_rc_pipe
     pipe_cdc_rsp_o.tag = s3_q.tag;
     pipe_cdc_rsp_o.error = s3_q.error;
     if (s3_q.load_array) begin
-      pipe_cdc_rsp_o.data = array_line_s3.data[s3_q.beat];
+      pipe_cdc_rsp_o.data   = array_line_s3.data[s3_q.beat];
       pipe_cdc_rsp_o.poison = array_line_s3.poison[s3_q.beat];
     end else if (s3_q.load_fill) begin
-      pipe_cdc_rsp_o.data = line_s3_q.data[s3_q.beat];
+      pipe_cdc_rsp_o.data   = line_s3_q.data[s3_q.beat];
       pipe_cdc_rsp_o.poison = line_s3_q.poison[s3_q.beat];
     end
   end
@@ -767,7 +698,8 @@ module cha_rc_pipe
     pipe_home_answer_o.trk_id = s3_q.trk;
     pipe_home_answer_o.with_data = s3_q.answer_data;
     pipe_home_answer_o.line_data = '0;
-    if (s3_q.answer_data) pipe_home_answer_o.line_data = s3_q.answer_from_wb ? wb_data_s3_q : array_line_s3;
+    if (s3_q.answer_data)
+      pipe_home_answer_o.line_data = s3_q.answer_from_wb ? wb_data_s3_q : array_line_s3;
   end
 
   // Victim into its reserved writeback entry, or the reservation back
@@ -784,9 +716,7 @@ module cha_rc_pipe
   assign pipe_wb_release_count_o = miss_release_count + (RC_MISS_W + 1)'(release_s3);
   assign pipe_wb_release_o = (pipe_wb_release_count_o != '0);
 
-  // --------------------------------------------------------------------------
   // Errors, events and status
-  // --------------------------------------------------------------------------
 
   // A recall of a line whose read-own is out and not yet acknowledged is answered as not held
   assign pipe_regs_err_valid_o = s1_go && recall_unexpected_s1;
@@ -805,7 +735,7 @@ module cha_rc_pipe
 
   always_comb begin
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
-      pipe_regs_abort_busy_o[h] = abort_pending_q[h] || miss_error_busy[h]
+      pipe_regs_abort_busy_o[h] = abort_pending[h] || miss_error_busy[h]
           || (abort_s1 && (home_s1 == cha_rc_home_t'(h)))
           || (s2_valid_q && s2_q.error_op && (s2_q.home == cha_rc_home_t'(h)))
           || (s3_valid_q && s3_q.error_op && (s3_q.home == cha_rc_home_t'(h)));

@@ -3,11 +3,11 @@
 module cha_rc_plru
   import cha_rc_pkg::*;
 (
-  input  logic [RC_PLRU_W-1:0] plru_i,
-  input  logic                 touch_valid_i,
-  input  cha_rc_way_t          touch_way_i,
-  output cha_rc_way_t          victim_way_o,
-  output logic [RC_PLRU_W-1:0] plru_o
+    input  logic        [RC_PLRU_W-1:0] plru_i,
+    input  logic                        touch_valid_i,
+    input  cha_rc_way_t                 touch_way_i,
+    output cha_rc_way_t                 victim_way_o,
+    output logic        [RC_PLRU_W-1:0] plru_o
 );
 
   localparam int unsigned NODE_W = (RC_PLRU_W > 1) ? $clog2(RC_PLRU_W) : 1;

@@ -9,5 +9,8 @@ rtl/rc/cha_rc_arrays.sv
 rtl/rc/cha_rc_miss_tags.sv
 rtl/rc/cha_rc_miss_fill.sv
 rtl/rc/cha_rc_miss.sv
+rtl/rc/cha_rc_pipe_pick.sv
 rtl/rc/cha_rc_pipe.sv
+dv/sva/cha_rc_pipe_checker.sv
+dv/sva/cha_rc_miss_checker.sv
 dv/unit/rc_core/cha_rc_core_tb.sv

@@ -68,53 +68,53 @@ module cha_rc_core_tb;
   logic [RC_HOMES-1:0][RC_LINES_W-1:0] pipe_regs_lines_valid;
 
   cha_rc_pipe u_dut (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .cdc_pipe_req_valid_i      (cdc_pipe_req_valid),
-    .pipe_cdc_req_ready_o      (pipe_cdc_req_ready),
-    .cdc_pipe_req_i            (cdc_pipe_req),
-    .pipe_cdc_rsp_valid_o      (pipe_cdc_rsp_valid),
-    .pipe_cdc_rsp_o            (pipe_cdc_rsp),
-    .home_pipe_recall_valid_i  (home_pipe_recall_valid),
-    .pipe_home_recall_ready_o  (pipe_home_recall_ready),
-    .home_pipe_recall_i        (home_pipe_recall),
-    .pipe_home_answer_valid_o  (pipe_home_answer_valid),
-    .pipe_home_answer_o        (pipe_home_answer),
-    .miss_home_req_valid_o     (miss_home_req_valid),
-    .home_miss_req_ready_i     (home_miss_req_ready),
-    .miss_home_req_o           (miss_home_req),
-    .home_tbl_rsp_valid_i      (home_tbl_rsp_valid),
-    .home_tbl_rsp_i            (home_tbl_rsp),
-    .home_miss_dat_valid_i     (home_miss_dat_valid),
-    .miss_home_dat_ready_o     (miss_home_dat_ready),
-    .home_miss_dat_i           (home_miss_dat),
-    .miss_home_ack_valid_o     (miss_home_ack_valid),
-    .home_miss_ack_ready_i     (home_miss_ack_ready),
-    .miss_home_ack_trk_o       (miss_home_ack_trk),
-    .wb_pipe_reserve_ok_i      (wb_pipe_reserve_ok),
-    .pipe_wb_reserve_o         (pipe_wb_reserve),
-    .pipe_wb_release_o         (pipe_wb_release),
-    .pipe_wb_release_count_o   (pipe_wb_release_count),
-    .pipe_wb_lookup_line_o     (pipe_wb_lookup_line),
-    .wb_pipe_lookup_hit_i      (wb_pipe_lookup_hit),
-    .wb_pipe_lookup_entry_i    (wb_pipe_lookup_entry),
-    .wb_pipe_lookup_writeback_i(wb_pipe_lookup_writeback),
-    .wb_miss_free_valid_i      (wb_miss_free_valid),
-    .wb_miss_free_entry_i      (wb_miss_free_entry),
-    .pipe_wb_victim_valid_o    (pipe_wb_victim_valid),
-    .pipe_wb_victim_o          (pipe_wb_victim),
-    .pipe_wb_recall_valid_o    (pipe_wb_recall_valid),
-    .pipe_wb_recall_entry_o    (pipe_wb_recall_entry),
-    .wb_pipe_recall_data_i     (wb_pipe_recall_data),
-    .home_abort_i              (home_abort),
-    .pipe_regs_abort_busy_o    (pipe_regs_abort_busy),
-    .regs_all_timeout_tick_i   (timeout_tick),
-    .miss_regs_err_valid_o     (miss_regs_err_valid),
-    .miss_regs_err_rec_o       (miss_regs_err_rec),
-    .pipe_regs_err_valid_o     (pipe_regs_err_valid),
-    .pipe_regs_err_rec_o       (pipe_regs_err_rec),
-    .pipe_regs_events_o        (pipe_regs_events),
-    .pipe_regs_lines_valid_o   (pipe_regs_lines_valid)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cdc_pipe_req_valid_i      (cdc_pipe_req_valid),
+      .pipe_cdc_req_ready_o      (pipe_cdc_req_ready),
+      .cdc_pipe_req_i            (cdc_pipe_req),
+      .pipe_cdc_rsp_valid_o      (pipe_cdc_rsp_valid),
+      .pipe_cdc_rsp_o            (pipe_cdc_rsp),
+      .home_pipe_recall_valid_i  (home_pipe_recall_valid),
+      .pipe_home_recall_ready_o  (pipe_home_recall_ready),
+      .home_pipe_recall_i        (home_pipe_recall),
+      .pipe_home_answer_valid_o  (pipe_home_answer_valid),
+      .pipe_home_answer_o        (pipe_home_answer),
+      .miss_home_req_valid_o     (miss_home_req_valid),
+      .home_miss_req_ready_i     (home_miss_req_ready),
+      .miss_home_req_o           (miss_home_req),
+      .home_tbl_rsp_valid_i      (home_tbl_rsp_valid),
+      .home_tbl_rsp_i            (home_tbl_rsp),
+      .home_miss_dat_valid_i     (home_miss_dat_valid),
+      .miss_home_dat_ready_o     (miss_home_dat_ready),
+      .home_miss_dat_i           (home_miss_dat),
+      .miss_home_ack_valid_o     (miss_home_ack_valid),
+      .home_miss_ack_ready_i     (home_miss_ack_ready),
+      .miss_home_ack_trk_o       (miss_home_ack_trk),
+      .wb_pipe_reserve_ok_i      (wb_pipe_reserve_ok),
+      .pipe_wb_reserve_o         (pipe_wb_reserve),
+      .pipe_wb_release_o         (pipe_wb_release),
+      .pipe_wb_release_count_o   (pipe_wb_release_count),
+      .pipe_wb_lookup_line_o     (pipe_wb_lookup_line),
+      .wb_pipe_lookup_hit_i      (wb_pipe_lookup_hit),
+      .wb_pipe_lookup_entry_i    (wb_pipe_lookup_entry),
+      .wb_pipe_lookup_writeback_i(wb_pipe_lookup_writeback),
+      .wb_miss_free_valid_i      (wb_miss_free_valid),
+      .wb_miss_free_entry_i      (wb_miss_free_entry),
+      .pipe_wb_victim_valid_o    (pipe_wb_victim_valid),
+      .pipe_wb_victim_o          (pipe_wb_victim),
+      .pipe_wb_recall_valid_o    (pipe_wb_recall_valid),
+      .pipe_wb_recall_entry_o    (pipe_wb_recall_entry),
+      .wb_pipe_recall_data_i     (wb_pipe_recall_data),
+      .home_abort_i              (home_abort),
+      .pipe_regs_abort_busy_o    (pipe_regs_abort_busy),
+      .regs_all_timeout_tick_i   (timeout_tick),
+      .miss_regs_err_valid_o     (miss_regs_err_valid),
+      .miss_regs_err_rec_o       (miss_regs_err_rec),
+      .pipe_regs_err_valid_o     (pipe_regs_err_valid),
+      .pipe_regs_err_rec_o       (pipe_regs_err_rec),
+      .pipe_regs_events_o        (pipe_regs_events),
+      .pipe_regs_lines_valid_o   (pipe_regs_lines_valid)
   );
 
   // Lines under test share two sets so that fills make victims
@@ -176,14 +176,22 @@ module cha_rc_core_tb;
         else if (pipe_cdc_rsp.opcode != expect_op[tag]) fail($sformatf("opcode of tag %0d", tag));
         else if (pipe_cdc_rsp.error) begin
           error_responses++;
-          if (!error_expected[tag] && !error_allowed[tag]) fail($sformatf("error response for tag %0d", tag));
-          if (pipe_cdc_rsp.data != '0 || pipe_cdc_rsp.poison != '0) fail("error response carries data");
+          if (!error_expected[tag] && !error_allowed[tag])
+            fail($sformatf("error response for tag %0d", tag));
+          if (pipe_cdc_rsp.data != '0 || pipe_cdc_rsp.poison != '0)
+            fail("error response carries data");
         end else if (error_expected[tag]) fail($sformatf("no error response for tag %0d", tag));
         else if (expect_op[tag] == ACC_LOAD) begin
           load_checks++;
           if (pipe_cdc_rsp.data != expect_data[tag] || pipe_cdc_rsp.poison != expect_poison[tag])
-            fail($sformatf("load data of tag %0d: %h/%h, expected %h/%h", tag, pipe_cdc_rsp.data[63:0],
-                           pipe_cdc_rsp.poison, expect_data[tag][63:0], expect_poison[tag]));
+            fail($sformatf(
+                 "load data of tag %0d: %h/%h, expected %h/%h",
+                 tag,
+                 pipe_cdc_rsp.data[63:0],
+                 pipe_cdc_rsp.poison,
+                 expect_data[tag][63:0],
+                 expect_poison[tag]
+                 ));
         end else if (pipe_cdc_rsp.data != '0 || pipe_cdc_rsp.poison != '0) begin
           fail($sformatf("store response of tag %0d carries data", tag));
         end
@@ -199,15 +207,16 @@ module cha_rc_core_tb;
         tag_busy[cdc_pipe_req.tag] = 1'b1;
         expect_op[cdc_pipe_req.tag] = cdc_pipe_req.opcode;
         error_expected[cdc_pipe_req.tag] = bad_line(index);
-        error_allowed[cdc_pipe_req.tag] = abort_window
-            && (rc_line_home(test_line(index)) == cha_rc_home_t'(0));
+        error_allowed[cdc_pipe_req.tag] = abort_window &&
+            (rc_line_home(test_line(index)) == cha_rc_home_t'(0));
         if (bad_line(index)) begin
         end else if (cdc_pipe_req.opcode == ACC_LOAD) begin
-          expect_data[cdc_pipe_req.tag] = shadow[index].data[beat];
+          expect_data[cdc_pipe_req.tag]   = shadow[index].data[beat];
           expect_poison[cdc_pipe_req.tag] = shadow[index].poison[beat];
         end else begin
           shadow[index].data[beat] = (shadow[index].data[beat] & ~mask) | (cdc_pipe_req.data & mask);
-          shadow[index].poison[beat] = merge_poison(shadow[index].poison[beat], '0, cdc_pipe_req.byte_en);
+          shadow[index].poison[beat] =
+              merge_poison(shadow[index].poison[beat], '0, cdc_pipe_req.byte_en);
         end
         sent++;
         cdc_pipe_req_valid <= 1'b0;
@@ -232,7 +241,8 @@ module cha_rc_core_tb;
           request.opcode = ($urandom % 2 && !load_only) ? ACC_STORE : ACC_LOAD;
           request.addr = line_addr(test_line($urandom % NUM_LINES));
           request.addr[OFFSET_W-1] = $urandom % 2;
-          for (int unsigned word = 0; word < DATA_W / 32; word++) request.data[word*32+:32] = $urandom;
+          for (int unsigned word = 0; word < DATA_W / 32; word++)
+          request.data[word*32+:32] = $urandom;
           if (pick < 3) request.byte_en = '1;
           else if (pick == 3) request.byte_en = '0;
           else request.byte_en = {$urandom, $urandom} & {$urandom, $urandom};
@@ -283,7 +293,9 @@ module cha_rc_core_tb;
     wb_pipe_lookup_entry = '0;
     wb_pipe_lookup_writeback = 1'b0;
     for (int unsigned entry = 0; entry < RC_WB; entry++) begin
-      if (wb_entries[entry].valid && test_line(wb_entries[entry].index) == pipe_wb_lookup_line) begin
+      if (wb_entries[entry].valid && test_line(
+              wb_entries[entry].index
+          ) == pipe_wb_lookup_line) begin
         wb_pipe_lookup_hit = 1'b1;
         wb_pipe_lookup_entry = cha_rc_wb_idx_t'(entry);
         wb_pipe_lookup_writeback = wb_entries[entry].dirty;
@@ -324,8 +336,9 @@ module cha_rc_core_tb;
           home_pipe_recall_valid <= 1'b0;
         end
         for (int unsigned entry = 0; entry < RC_WB; entry++) begin
-          if (wb_entries[entry].valid && rc_line_home(test_line(wb_entries[entry].index)) == cha_rc_home_t'(0)
-              && free_pending != int'(entry)) begin
+          if (wb_entries[entry].valid && rc_line_home(
+                  test_line(wb_entries[entry].index)
+              ) == cha_rc_home_t'(0) && free_pending != int'(entry)) begin
             wb_entries[entry].valid = 1'b0;
             wb_used--;
           end
@@ -352,10 +365,19 @@ module cha_rc_core_tb;
           grant.trk = next_trk;
           next_trk = (next_trk + 1) % 256;
           if (grant.index == NONE) fail("read-own of an unknown line");
-          else if (failed_home == int'(home)) begin
-          end
-          else if (owned[grant.index] || granting[grant.index] || in_wb(grant.index))
-            fail($sformatf("read-own of line %0d that is owned %0d, granting %0d or in the writeback table %0d, entry %0d", grant.index, owned[grant.index], granting[grant.index], in_wb(grant.index), grant.entry));
+          else
+          if (failed_home == int'(home)) begin
+          end else if (owned[grant.index] || granting[grant.index] || in_wb(grant.index))
+            fail($sformatf(
+                 "read-own of line %0d that is owned %0d, granting %0d or in the writeback table %0d, entry %0d",
+                 grant.index,
+                 owned[grant.index],
+                 granting[grant.index],
+                 in_wb(
+                     grant.index
+                 ),
+                 grant.entry
+                 ));
           else begin
             granting[grant.index] = 1'b1;
             grant_index_of_trk[grant.trk] = grant.index;
@@ -398,9 +420,9 @@ module cha_rc_core_tb;
           beat.data = memory[active_grant[home].index].data[beat_sent[home]];
           beat.poison = memory[active_grant[home].index].poison[beat_sent[home]];
           if (bad_line(active_grant[home].index)) begin
-            beat.grant = GRANT_NONE;
-            beat.error = 1'b1;
-            beat.data = '0;
+            beat.grant  = GRANT_NONE;
+            beat.error  = 1'b1;
+            beat.data   = '0;
             beat.poison = '1;
           end
           home_miss_dat[home] <= beat;
@@ -420,16 +442,17 @@ module cha_rc_core_tb;
       end
 
       // Recalls, one at a time
-      if (home_pipe_recall_valid && pipe_home_recall_ready && !home_abort[0]) home_pipe_recall_valid <= 1'b0;
+      if (home_pipe_recall_valid && pipe_home_recall_ready && !home_abort[0])
+        home_pipe_recall_valid <= 1'b0;
       if (!recall_out && !home_abort[0] && ($urandom % 16 == 0)) begin
         automatic int unsigned index = $urandom % NUM_LINES;
         if (owned[index]) begin
-          recall_out = 1'b1;
+          recall_out   = 1'b1;
           recall_index = index;
-          home_pipe_recall.line <= test_line(index);
-          home_pipe_recall.home <= rc_line_home(test_line(index));
+          home_pipe_recall.line   <= test_line(index);
+          home_pipe_recall.home   <= rc_line_home(test_line(index));
           home_pipe_recall.trk_id <= 8'ha5;
-          home_pipe_recall_valid <= 1'b1;
+          home_pipe_recall_valid  <= 1'b1;
         end
       end
 
@@ -506,7 +529,7 @@ module cha_rc_core_tb;
     for (int unsigned index = 0; index < NUM_LINES; index++) begin
       for (int unsigned beat = 0; beat < BEATS; beat++) begin
         for (int unsigned word = 0; word < DATA_W / 32; word++)
-          memory[index].data[beat][word*32+:32] = {index[7:0], beat[3:0], word[3:0], 16'h5a00};
+        memory[index].data[beat][word*32+:32] = {index[7:0], beat[3:0], word[3:0], 16'h5a00};
         memory[index].poison[beat] = ($urandom % 8 == 0) ? POISON_W'($urandom) : '0;
       end
       shadow[index] = memory[index];
@@ -529,9 +552,11 @@ module cha_rc_core_tb;
     $display("rc_core: %0d requests over %0d lines", NUM_REQUESTS, NUM_LINES);
     while ((sent < NUM_REQUESTS || answered < sent || recall_out) && cycle < MAX_CYCLES) begin
       @(posedge clk);
-      if (cycle % 20000 == 0) $display("rc_core: cycle %0d, %0d sent, %0d answered", cycle, sent, answered);
+      if (cycle % 20000 == 0)
+        $display("rc_core: cycle %0d, %0d sent, %0d answered", cycle, sent, answered);
     end
-    if (cycle >= MAX_CYCLES) fail($sformatf("watchdog: %0d of %0d requests answered", answered, sent));
+    if (cycle >= MAX_CYCLES)
+      fail($sformatf("watchdog: %0d of %0d requests answered", answered, sent));
 
     // Home 0 stops answering with loads waiting on it, then is aborted
     $display("rc_core: home 0 fails with loads outstanding, then is aborted");
@@ -548,17 +573,21 @@ module cha_rc_core_tb;
     repeat (3) @(posedge clk);
     if (pipe_regs_lines_valid[0] != '0) fail("lines of home 0 still valid after the abort");
     while ((answered < sent || pipe_regs_abort_busy[0]) && cycle < MAX_CYCLES) @(posedge clk);
-    if (cycle >= MAX_CYCLES) fail($sformatf("watchdog after abort: %0d of %0d requests answered", answered, sent));
+    if (cycle >= MAX_CYCLES)
+      fail($sformatf("watchdog after abort: %0d of %0d requests answered", answered, sent));
 
     // Traffic again after the abort
     $display("rc_core: traffic after the abort");
     abort_window = 1'b0;
     load_only = 1'b0;
     request_limit = sent + NUM_REQUESTS / 2;
-    while ((sent < request_limit || answered < sent || recall_out) && cycle < MAX_CYCLES) @(posedge clk);
-    if (cycle >= MAX_CYCLES) fail($sformatf("watchdog: %0d of %0d requests answered", answered, sent));
-    $display("rc_core: %0d requests, %0d load checks, %0d error responses, %0d read-owns, %0d recalls in %0d cycles",
-             answered, load_checks, error_responses, read_owns, recalls_done, cycle);
+    while ((sent < request_limit || answered < sent || recall_out) && cycle < MAX_CYCLES)
+    @(posedge clk);
+    if (cycle >= MAX_CYCLES)
+      fail($sformatf("watchdog: %0d of %0d requests answered", answered, sent));
+    $display(
+        "rc_core: %0d requests, %0d load checks, %0d error responses, %0d read-owns, %0d recalls in %0d cycles",
+        answered, load_checks, error_responses, read_owns, recalls_done, cycle);
     if (errors == 0) $display("rc_core: PASS");
     else $error("rc_core: FAIL, %0d errors", errors);
     $finish;
