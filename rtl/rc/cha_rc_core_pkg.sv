@@ -5,6 +5,11 @@ package cha_rc_core_pkg;
   import cha_pkg::*;
   import cha_rc_pkg::*;
 
+  // Index of a per-home array; with one home every index is 0
+  function automatic int unsigned home_index(cha_rc_home_t home);
+    return (RC_HOMES > 1) ? int'(home) : 0;
+  endfunction
+
   // Miss entry kinds
   typedef enum logic [1:0] {
     ENTRY_MISS   = 2'h0,

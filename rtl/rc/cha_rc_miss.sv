@@ -562,7 +562,7 @@ module cha_rc_miss
           timeout_pending_q[e] <= 1'b0;
         end
 
-        if (timeout_report[entry_home[e]] && (timeout_entry[entry_home[e]] == cha_rc_miss_idx_t'(e)))
+        if (timeout_report[home_index(entry_home[e])] && (timeout_entry[home_index(entry_home[e])] == cha_rc_miss_idx_t'(e)))
           timeout_pending_q[e] <= 1'b0;
       end
     end

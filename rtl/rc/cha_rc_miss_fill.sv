@@ -3,6 +3,7 @@
 module cha_rc_miss_fill
   import cha_pkg::*;
   import cha_rc_pkg::*;
+  import cha_rc_core_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -52,14 +53,14 @@ module cha_rc_miss_fill
   logic [POISON_W-1:0] beat_poison;
   logic [DATA_W-1:0] beat_data;
 
-  assign beat_txn = home_miss_dat_i[grant_home].txn_id;
-  assign beat_number = home_miss_dat_i[grant_home].beat;
-  assign beat_poison = home_miss_dat_i[grant_home].poison;
-  assign beat_data = home_miss_dat_i[grant_home].data;
+  assign beat_txn = home_miss_dat_i[home_index(grant_home)].txn_id;
+  assign beat_number = home_miss_dat_i[home_index(grant_home)].beat;
+  assign beat_poison = home_miss_dat_i[home_index(grant_home)].poison;
+  assign beat_data = home_miss_dat_i[home_index(grant_home)].data;
   assign fill_miss_beat_txn_o = beat_txn;
-  assign fill_miss_beat_trk_o = home_miss_dat_i[grant_home].trk_id;
+  assign fill_miss_beat_trk_o = home_miss_dat_i[home_index(grant_home)].trk_id;
   assign fill_miss_beat_number_o = beat_number;
-  assign fill_miss_beat_error_o = home_miss_dat_i[grant_home].error;
+  assign fill_miss_beat_error_o = home_miss_dat_i[home_index(grant_home)].error;
 
   // One buffer per beat
   for (genvar beat_index = 0; beat_index < BEATS; beat_index++) begin : g_beat

@@ -298,12 +298,12 @@ module cha_rc_pipe
     end else if (take_any) begin
       s1_valid_q <= 1'b1;
       s1_q <= s0_op;
-      s1_killed_q <= home_abort_i[s0_op.home] && !take_abort;
+      s1_killed_q <= home_abort_i[home_index(s0_op.home)] && !take_abort;
     end else if (s1_go || !s1_valid_q) begin
       s1_valid_q  <= 1'b0;
       s1_killed_q <= 1'b0;
     end else begin
-      s1_killed_q <= s1_killed_q || home_abort_i[home_s1];
+      s1_killed_q <= s1_killed_q || home_abort_i[home_index(home_s1)];
     end
   end
 
@@ -331,7 +331,7 @@ module cha_rc_pipe
   assign set_s1 = rc_line_set(s1_q.line);
   assign home_s1 = s1_q.home;
   assign ctag_s1 = rc_line_ctag(s1_q.line);
-  assign killed_s1 = s1_killed_q || home_abort_i[home_s1];
+  assign killed_s1 = s1_killed_q || home_abort_i[home_index(home_s1)];
   assign payload_s1 = (s1_q.op == PIPE_OP_NEW) ? new_payload_s1_q : waiting_payload_s1;
 
   // A fill's tag write is not yet readable by the operation right behind it
@@ -636,7 +636,7 @@ module cha_rc_pipe
     end else begin
       s3_valid_q <= s2_valid_q;
       s3_q <= s2_q;
-      s3_killed_q <= s2_killed_q || home_abort_i[s2_q.home];
+      s3_killed_q <= s2_killed_q || home_abort_i[home_index(s2_q.home)];
     end
   end
 
@@ -648,7 +648,7 @@ module cha_rc_pipe
     end
   end
 
-  assign killed_s3 = s3_killed_q || home_abort_i[s3_q.home];
+  assign killed_s3 = s3_killed_q || home_abort_i[home_index(s3_q.home)];
 
   always_comb begin
     for (int unsigned beat = 0; beat < BEATS; beat++) begin
