@@ -509,6 +509,37 @@ module cha_rc_core_tb;
     end
   end
 
+  // Error records of the miss table
+  int unsigned timeout_records = 0;
+  int unsigned answer_records = 0;
+  int unsigned timeout_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned home = 0; home < RC_HOMES; home++) begin
+        if (miss_regs_err_valid[home]) begin
+          if (miss_regs_err_rec[home].home != cha_rc_home_t'(home))
+            fail("error record on another home's lane");
+          case (miss_regs_err_rec[home].code)
+            RC_ERR_MISS_TIMEOUT: begin
+              timeout_records++;
+              if (home != 0) fail("timeout reported for a home that answers");
+            end
+            RC_ERR_ANSWER: begin
+              answer_records++;
+              if (line_index(miss_regs_err_rec[home].line) != NUM_LINES - 1)
+                fail("error answer record for a line inside the windows");
+            end
+            default:
+            fail($sformatf("unexpected error record %s", miss_regs_err_rec[home].code.name()));
+          endcase
+        end
+      end
+      timeout_events += pipe_regs_events.timeouts;
+      if (pipe_regs_err_valid) fail("pipeline error record");
+    end
+  end
+
   // Reset, stimulus, drain and summary
   initial begin
     cdc_pipe_req_valid = 1'b0;
@@ -564,8 +595,14 @@ module cha_rc_core_tb;
     load_only = 1'b1;
     abort_window = 1'b1;
     request_limit = sent + 60;
-    repeat (600) @(posedge clk);
+    for (int unsigned tick = 0; tick < 6; tick++) begin
+      repeat (100) @(posedge clk);
+      timeout_tick <= 1'b1;
+      @(posedge clk);
+      timeout_tick <= 1'b0;
+    end
     request_limit = sent;
+    if (timeout_records == 0) fail("no miss timeout reported while home 0 was silent");
     home_abort[0] <= 1'b1;
     @(posedge clk);
     home_abort[0] <= 1'b0;
@@ -588,6 +625,10 @@ module cha_rc_core_tb;
     $display(
         "rc_core: %0d requests, %0d load checks, %0d error responses, %0d read-owns, %0d recalls in %0d cycles",
         answered, load_checks, error_responses, read_owns, recalls_done, cycle);
+    $display("rc_core: %0d timeout records, %0d error answer records", timeout_records,
+             answer_records);
+    if (timeout_events != timeout_records) fail("timeout events and records differ");
+    if (answer_records == 0) fail("no error answer recorded");
     if (errors == 0) $display("rc_core: PASS");
     else $error("rc_core: FAIL, %0d errors", errors);
     $finish;
