@@ -26,11 +26,11 @@ module cha_rc_arrays
     input  logic        [  RC_WAYS-1:0] pipe_arr_dirty_s1_i,
     input  logic        [RC_PLRU_W-1:0] pipe_arr_plru_s1_i,
 
-    // Abort of one home: its quarter of the sets
+    // Abort of one home's quarter of the sets
     input logic         pipe_arr_clear_s1_i,
     input cha_rc_home_t pipe_arr_clear_home_s1_i,
 
-    // Data and poison macros, one per way and beat: S2 reads or writes, S3 writes
+    // Data and poison macros, one per way and beat
     input  logic        [RC_WAYS-1:0][   BEATS-1:0]               pipe_arr_data_en_s2_i,
     input  logic                                                  pipe_arr_data_we_s2_i,
     input  cha_rc_set_t                                           pipe_arr_data_set_s2_i,
@@ -155,7 +155,7 @@ module cha_rc_arrays
       logic [DATA_W-1:0] macro_data;
       logic [POISON_W-1:0] macro_poison;
 
-      // S3 writes win: the pipeline keeps S2 off a macro that S3 writes
+      // Give S3 writes the macro, because the pipeline keeps S2 off a macro that S3 writes
       assign from_s3 = pipe_arr_data_we_s3_i[way][beat];
       assign macro_en = from_s3 || pipe_arr_data_en_s2_i[way][beat];
       assign macro_we = from_s3 || pipe_arr_data_we_s2_i;

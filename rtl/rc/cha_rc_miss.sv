@@ -29,7 +29,7 @@ module cha_rc_miss
     output cha_rc_payload_t   miss_pipe_payload_s1_o,
     output cha_rc_line_data_t miss_pipe_fill_line_s1_o,
 
-    // S1 lookups
+    // Look up the line in S1
     input  cha_line_t        pipe_miss_lookup_line_s1_i,
     output logic             miss_pipe_cam_hit_s1_o,
     output logic             miss_pipe_cam_sent_s1_o,
@@ -191,7 +191,7 @@ module cha_rc_miss
   assign beat_done = beat_accept && ((beats_q[beat_entry] | (BEATS'(1) << beat_number)) == '1);
   assign beat_error_done = beat_done && (error_q[beat_entry] || beat_error);
 
-  // Free entry for an allocation
+  // Find a free entry for an allocation
   logic free_any;
   cha_rc_miss_idx_t free_entry;
 
@@ -209,7 +209,7 @@ module cha_rc_miss
   assign miss_pipe_free_s1_o   = free_any;
   assign miss_pipe_parked_s1_o = parked;
 
-  // Fill candidates, with the entry of a held recall first
+  // Offer a fill, the entry of a held recall first
   logic [RC_MISS-1:0] fill_ready;
   logic [RC_MISS-1:0] recall_match;
   cha_rc_miss_idx_t fill_entry;
@@ -242,7 +242,7 @@ module cha_rc_miss
   assign miss_pipe_fill_s0_o.beat = tag_beat[head_q[fill_entry]];
   assign miss_pipe_fill_s0_o.opcode = cha_rc_acc_op_e'(tag_store[head_q[fill_entry]]);
 
-  // Replay and error candidates: the cursor of an entry that replays or drains
+  // Offer the cursor of an entry that replays or drains its errors
   logic [RC_MISS-1:0] replay_ready;
   cha_rc_miss_idx_t replay_entry;
 
@@ -265,7 +265,7 @@ module cha_rc_miss
   assign miss_pipe_replay_s0_o.beat = tag_beat[cursor_q[replay_entry]];
   assign miss_pipe_replay_s0_o.opcode = cha_rc_acc_op_e'(tag_store[cursor_q[replay_entry]]);
 
-  // Retry of the oldest parked request, one at a time, once an entry is free
+  // Retry the oldest parked request once an entry is free, one at a time
   logic retry_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,7 +287,7 @@ module cha_rc_miss
   assign payload_rd_tag = pipe_miss_take_fill_s0_i ? miss_pipe_fill_s0_o.tag
       : pipe_miss_take_replay_s0_i ? miss_pipe_replay_s0_o.tag : park_head;
 
-  // S1 lookups
+  // Look up the line in S1
   logic [RC_MISS-1:0] cam_match;
 
   always_comb begin
@@ -304,7 +304,7 @@ module cha_rc_miss
   assign miss_pipe_entry_replay_s1_o = valid_q[pipe_miss_entry_s1_i]
       && (kind_q[pipe_miss_entry_s1_i] == ENTRY_REPLAY);
 
-  // Writeback reservations: at allocation when one is free, otherwise later
+  // Reserve a writeback entry at allocation, or later when none is free
   logic start_miss;
   logic reserve_at_start;
   logic reserve_later;
@@ -346,7 +346,7 @@ module cha_rc_miss
     end
   end
 
-  // Read-own offers and acknowledges, held steady once shown
+  // Offer read-owns and acknowledges, held steady once shown
   logic [RC_HOMES-1:0] offer_lock_q;
   cha_rc_miss_idx_t [RC_HOMES-1:0] offer_entry_q;
   logic [RC_HOMES-1:0] ack_lock_q;
@@ -405,12 +405,12 @@ module cha_rc_miss
     end
   end
 
-  // Timeout reports, one a home a cycle
+  // Report timeouts, one a home a cycle
   logic [RC_HOMES-1:0] timeout_any;
   logic [RC_HOMES-1:0] timeout_report;
   cha_rc_miss_idx_t [RC_HOMES-1:0] timeout_entry;
 
-  // Entry state
+  // Update the entries
   cha_rc_tag_t next_of_head;
   cha_rc_tag_t next_of_cursor;
   logic last_waiter;
@@ -444,12 +444,12 @@ module cha_rc_miss
         logic this_update;
         this_update = (update.entry == cha_rc_miss_idx_t'(e));
 
-        // Background reservation and writeback frees
+        // Take a later reservation, and wake on a writeback free
         if (reserve_later && (reserve_entry == cha_rc_miss_idx_t'(e))) reserved_q[e] <= 1'b1;
         if (wb_miss_free_valid_i && wb_wait_q[e] && (wb_entry_q[e] == wb_miss_free_entry_i))
           wb_wait_q[e] <= 1'b0;
 
-        // Read-own sent and acknowledge sent
+        // Note the read-own and the acknowledge sent
         for (int unsigned h = 0; h < RC_HOMES; h++) begin
           if (miss_home_req_valid_o[h] && home_miss_req_ready_i[h]
               && (offer_entry[h] == cha_rc_miss_idx_t'(e)))
@@ -459,7 +459,7 @@ module cha_rc_miss
             acked_q[e] <= 1'b1;
         end
 
-        // Inbound beats
+        // Take inbound beats
         if (beat_accept && (beat_entry == cha_rc_miss_idx_t'(e))) begin
           beats_q[e][beat_number] <= 1'b1;
           trk_q[e] <= beat_trk;
@@ -478,7 +478,7 @@ module cha_rc_miss
           if (age_q[e] == AGE_REPORT - 1'b1) timeout_pending_q[e] <= 1'b1;
         end
 
-        // Cursor moves when S0 takes a replay
+        // Move the cursor when S0 takes a replay
         if (pipe_miss_take_replay_s0_i && (replay_entry == cha_rc_miss_idx_t'(e))) begin
           if (cursor_q[e] != tail_q[e]) begin
             cursor_q[e] <= next_of_cursor;
@@ -489,7 +489,7 @@ module cha_rc_miss
           end
         end
 
-        // Action of the operation leaving S1
+        // Apply the action of the operation leaving S1
         if (this_update || ((update.act == MISS_ACT_ALLOC) && (free_entry == cha_rc_miss_idx_t'(e)))) begin
           unique case (update.act)
             MISS_ACT_ALLOC: begin
@@ -534,7 +534,7 @@ module cha_rc_miss
           endcase
         end
 
-        // A new or renewed miss starts clean
+        // Start a new or renewed miss clean
         if (start_miss && (start_entry == cha_rc_miss_idx_t'(e))) begin
           kind_q[e] <= ENTRY_MISS;
           reserved_q[e] <= reserve_at_start;
@@ -553,7 +553,7 @@ module cha_rc_miss
         if (pipe_miss_take_fill_s0_i && (fill_entry == cha_rc_miss_idx_t'(e)))
           fill_picked_q[e] <= 1'b1;
 
-        // Abort ends every entry of the home with error responses
+        // End every entry of an aborted home with error responses
         if (abort_hit[e]) begin
           kind_q[e] <= ENTRY_ERROR;
           reserved_q[e] <= 1'b0;
@@ -568,7 +568,7 @@ module cha_rc_miss
     end
   end
 
-  // Error records per home: beat errors first, then unexpected responses, then timeouts
+  // Send error records per home, beat errors first, then unexpected responses, then timeouts
   logic [RC_HOMES-1:0] rsp_pending_q;
   logic [RC_HOMES-1:0][TXN_ID_W-1:0] rsp_id_q;
   logic [RC_HOMES-1:0] beat_event;
@@ -592,7 +592,7 @@ module cha_rc_miss
     end
   end
 
-  // Hold one unexpected response per home; a second one while it waits is dropped
+  // Hold one unexpected response per home. A second one that arrives while it waits is dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_pending_q <= '0;
@@ -629,7 +629,7 @@ module cha_rc_miss
     end
   end
 
-  // Events and status
+  // Count events and report status
   always_comb begin
     miss_regs_events_o = '0;
     miss_regs_events_o.error_answers = RC_EVENT_W'(beat_error_done);

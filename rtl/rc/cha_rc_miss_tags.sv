@@ -27,7 +27,7 @@ module cha_rc_miss_tags
     input cha_rc_tag_t miss_tags_link_tag_i,
     input cha_rc_tag_t miss_tags_link_next_i,
 
-    // Parked list: requests that found no free miss entry, or a line parked before them
+    // Keep the parked list
     input  logic        miss_tags_park_i,
     input  logic        miss_tags_unpark_i,
     input  cha_rc_tag_t miss_tags_park_tag_i,
@@ -38,7 +38,7 @@ module cha_rc_miss_tags
     output logic        tags_pipe_park_hit_s1_o
 );
 
-  // Payload
+  // Store the payload
   cha_rc_payload_t new_payload;
 
   assign new_payload.byte_en = pipe_miss_new_req_s0_i.byte_en;
@@ -58,7 +58,7 @@ module cha_rc_miss_tags
       .wr_mask_i('1)
   );
 
-  // Line, beat and opcode of every tag
+  // Keep the line, beat and opcode of every tag
   cha_line_t [RC_TAGS-1:0] line_q;
   logic [RC_TAGS-1:0] beat_q;
   logic [RC_TAGS-1:0] store_q;
@@ -98,7 +98,7 @@ module cha_rc_miss_tags
   assign tags_miss_store_o = store_q;
   assign tags_miss_next_o  = next_q;
 
-  // Parked list
+  // Keep the parked list
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -91,7 +91,7 @@ module cha_rc_pipe
     logic error_op;
   } late_op_t;
 
-  // Miss table and arrays
+  // Connect the miss table and the arrays
 
   logic miss_fill_valid;
   cha_rc_cand_t miss_fill;
@@ -286,7 +286,7 @@ module cha_rc_pipe
   assign tag_rd_en_s0 = take_any && !take_abort;
   assign tag_rd_set_s0 = rc_line_set(s0_op.line);
 
-  // S1 registers; an operation of a home aborted while it is in flight is marked killed
+  // Load S1, marking an operation killed when its home is aborted in flight
   logic s1_killed_q;
   cha_rc_payload_t new_payload_s1_q;
 
@@ -347,7 +347,7 @@ module cha_rc_pipe
 
   assign array_hit_s1 = (hit_vector_s1 != '0);
 
-  // Victim way: an invalid way first, otherwise the pseudo-LRU way
+  // Pick the victim way, an invalid way first, otherwise the pseudo-LRU way
   logic [RC_WAYS-1:0] invalid_s1;
   logic any_invalid_s1;
   cha_rc_way_t invalid_way_s1;
@@ -374,7 +374,7 @@ module cha_rc_pipe
 
   assign fill_way_s1 = any_invalid_s1 ? invalid_way_s1 : plru_way_s1;
 
-  // Decide
+  // Decide the operation
   logic is_fill_s1;
   logic is_recall_s1;
   logic is_error_s1;
@@ -409,7 +409,7 @@ module cha_rc_pipe
   assign is_request_s1 = is_retry_s1 || (s1_valid_q && (s1_q.op == PIPE_OP_NEW));
   assign abort_s1 = s1_valid_q && (s1_q.op == PIPE_OP_ABORT);
 
-  // A new request behind a parked one of its line parks too, to keep the line's order
+  // Park a new request behind a parked one of its line, to keep the line's order
   assign req_parked_line_s1 = !is_retry_s1 && park_hit_s1;
   assign req_join_s1 = is_request_s1 && !req_parked_line_s1 && cam_hit_s1;
   assign req_hit_s1 = is_request_s1 && !req_parked_line_s1 && !cam_hit_s1 && array_hit_s1;
@@ -417,7 +417,7 @@ module cha_rc_pipe
   assign req_alloc_s1 = req_miss_s1 && free_s1 && (is_retry_s1 || !parked_s1);
   assign req_park_s1 = is_request_s1 && !is_retry_s1 && (req_parked_line_s1 || (req_miss_s1 && !req_alloc_s1));
 
-  // A replay whose entry has missed again stays in that entry's list
+  // Leave a replay in its entry's list when the entry has missed again
   assign replay_live_s1 = s1_valid_q && (s1_q.op == PIPE_OP_REPLAY) && entry_replay_s1;
   assign replay_hit_s1 = replay_live_s1 && array_hit_s1;
   assign replay_remiss_s1 = replay_live_s1 && !array_hit_s1;
@@ -438,8 +438,8 @@ module cha_rc_pipe
   assign victim_dirty_s1 = victim_valid_s1 && dirty_s1[fill_way_s1];
   assign victim_line_s1 = {tags_s1[fill_way_s1], set_s1};
 
-  // Stall while the line is a victim not yet in the writeback table, or S2 would use a macro
-  // that S3 writes in the same cycle
+  // Stall while the line is a victim not yet in the writeback table, or while S2 would use
+  // a macro that S3 writes in the same cycle
   logic victim_conflict_s1;
   macro_mask_t use_s1;
   macro_mask_t s3_write_next_q;
@@ -459,7 +459,7 @@ module cha_rc_pipe
   assign hazard_s1 = ((use_s1 & s3_write_next_q) != '0);
   assign s1_stall = s1_valid_q && (victim_conflict_s1 || hazard_s1);
 
-  // Line state and pseudo-LRU, written at the end of S1
+  // Write line state and pseudo-LRU at the end of S1
   assign touch_s1 = complete_hit_s1 || is_fill_s1;
   assign touch_way_s1 = is_fill_s1 ? fill_way_s1 : hit_way_s1;
   assign state_wr_s1 = s1_go && (complete_hit_s1 || is_fill_s1 || recall_hit_s1);
@@ -494,7 +494,7 @@ module cha_rc_pipe
     end
   end
 
-  // Miss table update
+  // Update the miss table
   always_comb begin
     miss_update = '0;
     miss_update.act = MISS_ACT_NONE;
@@ -520,7 +520,7 @@ module cha_rc_pipe
   assign pipe_wb_recall_valid_o = s1_go && recall_wb_s1 && !killed_s1;
   assign pipe_wb_recall_entry_o = wb_pipe_lookup_entry_i;
 
-  // Fill data with the oldest waiter's store merged in
+  // Merge the oldest waiter's store into the fill data
   cha_rc_line_data_t fill_merged_s1;
   logic [DATA_W-1:0] store_mask_s1;
 
@@ -572,7 +572,7 @@ module cha_rc_pipe
     if (victim_dirty_s1) s2_next.s3_write_beats = '1;
   end
 
-  // Macros used in S2: loads, recalls and dirty victims read; full stores and other fills write
+  // Select the macros of S2, written by full stores and fills without a dirty victim
   always_comb begin
     s2_access_next = use_s1;
     s2_write_next  = (complete_hit_s1 && full_store_s1) || (is_fill_s1 && !victim_dirty_s1);
@@ -601,7 +601,7 @@ module cha_rc_pipe
     end
   end
 
-  // Data written in S2, or carried to S3: the fill line, or the store data in its beat
+  // Carry the fill line or the store data
   always_ff @(posedge clk) begin
     if (s1_go) begin
       if (is_fill_s1) begin
@@ -657,7 +657,7 @@ module cha_rc_pipe
     end
   end
 
-  // Partial store merge, or the fill line after its victim was read
+  // Write a merged partial store, or a fill after its victim was read
   logic [DATA_W-1:0] merge_mask_s3;
 
   assign merge_mask_s3 = expand_bytes(byte_en_s3_q);
@@ -675,7 +675,7 @@ module cha_rc_pipe
     end
   end
 
-  // Accelerator response
+  // Send the accelerator response
   always_comb begin
     pipe_cdc_rsp_valid_o = s3_valid_q && s3_q.respond;
     pipe_cdc_rsp_o = '0;
@@ -691,7 +691,7 @@ module cha_rc_pipe
     end
   end
 
-  // Recall answer; none for a home aborted since the recall was taken
+  // Answer the recall, unless its home was aborted since it was taken
   always_comb begin
     pipe_home_answer_valid_o = s3_valid_q && s3_q.answer && !killed_s3;
     pipe_home_answer_o.home = s3_q.home;
@@ -702,7 +702,7 @@ module cha_rc_pipe
       pipe_home_answer_o.line_data = s3_q.answer_from_wb ? wb_data_s3_q : array_line_s3;
   end
 
-  // Victim into its reserved writeback entry, or the reservation back
+  // Send the victim to its reserved writeback entry, or give the reservation back
   logic release_s3;
 
   always_comb begin
@@ -718,7 +718,7 @@ module cha_rc_pipe
 
   // Errors, events and status
 
-  // A recall of a line whose read-own is out and not yet acknowledged is answered as not held
+  // Log a recall of a line whose read-own is out and unacknowledged, answered as not held
   assign pipe_regs_err_valid_o = s1_go && recall_unexpected_s1;
   assign pipe_regs_err_rec_o.code = RC_ERR_UNEXP_RECALL;
   assign pipe_regs_err_rec_o.home = home_s1;

@@ -50,8 +50,8 @@ module cha_rc_pipe_pick
     end
   end
 
-  // Aborts first, then fills and recalls, replays, retries of parked requests, new requests.
-  // Fills and recalls take turns; a recall held by an acknowledged miss sends its fill first
+  // Pick aborts first, then fills and recalls in turn, replays, parked retries and new requests.
+  // A recall held by an acknowledged miss lets that entry's fill go first.
   assign recall_ok = home_pipe_recall_valid_i && !miss_pipe_recall_blocked_s0_i;
   assign fill_first = miss_pipe_fill_valid_s0_i && (miss_pipe_recall_blocked_s0_i || !recall_ok || !recall_turn_q);
   assign recall_first = recall_ok && !fill_first;
