@@ -713,8 +713,16 @@ module cha_rc_pipe
     release_s3 = s3_valid_q && (s3_q.release_reserve || (s3_q.victim_valid && killed_s3));
   end
 
-  assign pipe_wb_release_count_o = miss_release_count + (RC_MISS_W + 1)'(release_s3);
-  assign pipe_wb_release_o = (pipe_wb_release_count_o != '0);
+  // Register the reservations given back, which keeps the release count off the inbound beat path
+  logic [RC_MISS_W:0] release_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_count_q <= '0;
+    else release_count_q <= miss_release_count + (RC_MISS_W + 1)'(release_s3);
+  end
+
+  assign pipe_wb_release_count_o = release_count_q;
+  assign pipe_wb_release_o = (release_count_q != '0);
 
   // Errors, events and status
 
