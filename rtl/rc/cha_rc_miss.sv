@@ -562,7 +562,11 @@ module cha_rc_miss
           timeout_pending_q[e] <= 1'b0;
         end
 
-        if (timeout_report[home_index(entry_home[e])] && (timeout_entry[home_index(entry_home[e])] == cha_rc_miss_idx_t'(e)))
+        if (timeout_report[home_index(
+                entry_home[e]
+            )] && (timeout_entry[home_index(
+                entry_home[e]
+            )] == cha_rc_miss_idx_t'(e)))
           timeout_pending_q[e] <= 1'b0;
       end
     end
@@ -609,37 +613,54 @@ module cha_rc_miss
     end
   end
 
+  logic [RC_HOMES-1:0] err_valid;
+  cha_rc_err_rec_t [RC_HOMES-1:0] err_rec;
+  cha_rc_events_t events;
+
   always_comb begin
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
-      miss_regs_err_valid_o[h] = beat_event[h] || rsp_pending_q[h] || timeout_any[h];
-      miss_regs_err_rec_o[h].home = cha_rc_home_t'(h);
+      err_valid[h] = beat_event[h] || rsp_pending_q[h] || timeout_any[h];
+      err_rec[h].home = cha_rc_home_t'(h);
       if (beat_event[h]) begin
-        miss_regs_err_rec_o[h].code = beat_accept ? RC_ERR_ANSWER : RC_ERR_UNEXP_DATA;
-        miss_regs_err_rec_o[h].line = beat_accept ? line_q[beat_entry] : '0;
-        miss_regs_err_rec_o[h].id   = beat_accept ? beat_trk : beat_txn;
+        err_rec[h].code = beat_accept ? RC_ERR_ANSWER : RC_ERR_UNEXP_DATA;
+        err_rec[h].line = beat_accept ? line_q[beat_entry] : '0;
+        err_rec[h].id   = beat_accept ? beat_trk : beat_txn;
       end else if (rsp_pending_q[h]) begin
-        miss_regs_err_rec_o[h].code = RC_ERR_UNEXP_RSP;
-        miss_regs_err_rec_o[h].line = '0;
-        miss_regs_err_rec_o[h].id   = rsp_id_q[h];
+        err_rec[h].code = RC_ERR_UNEXP_RSP;
+        err_rec[h].line = '0;
+        err_rec[h].id   = rsp_id_q[h];
       end else begin
-        miss_regs_err_rec_o[h].code = RC_ERR_MISS_TIMEOUT;
-        miss_regs_err_rec_o[h].line = line_q[timeout_entry[h]];
-        miss_regs_err_rec_o[h].id   = rc_miss_txn(timeout_entry[h]);
+        err_rec[h].code = RC_ERR_MISS_TIMEOUT;
+        err_rec[h].line = line_q[timeout_entry[h]];
+        err_rec[h].id   = rc_miss_txn(timeout_entry[h]);
       end
     end
   end
 
   // Count events and report status
   always_comb begin
-    miss_regs_events_o = '0;
-    miss_regs_events_o.error_answers = RC_EVENT_W'(beat_error_done);
+    events = '0;
+    events.error_answers = RC_EVENT_W'(beat_error_done);
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
-      if (timeout_report[h]) miss_regs_events_o.timeouts = miss_regs_events_o.timeouts + 1'b1;
+      if (timeout_report[h]) events.timeouts = events.timeouts + 1'b1;
       miss_pipe_error_busy_o[h] = 1'b0;
       for (int unsigned e = 0; e < RC_MISS; e++) begin
         if (valid_q[e] && (kind_q[e] == ENTRY_ERROR) && (entry_home[e] == cha_rc_home_t'(h)))
           miss_pipe_error_busy_o[h] = 1'b1;
       end
+    end
+  end
+
+  // Register the records and events, which keeps them off the inbound beat path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_regs_err_valid_o <= '0;
+      miss_regs_err_rec_o <= '0;
+      miss_regs_events_o <= '0;
+    end else begin
+      miss_regs_err_valid_o <= err_valid;
+      miss_regs_err_rec_o <= err_rec;
+      miss_regs_events_o <= events;
     end
   end
 

@@ -727,19 +727,34 @@ module cha_rc_pipe
   // Errors, events and status
 
   // Log a recall of a line whose read-own is out and unacknowledged, answered as not held
-  assign pipe_regs_err_valid_o = s1_go && recall_unexpected_s1;
-  assign pipe_regs_err_rec_o.code = RC_ERR_UNEXP_RECALL;
-  assign pipe_regs_err_rec_o.home = home_s1;
-  assign pipe_regs_err_rec_o.line = s1_q.line;
-  assign pipe_regs_err_rec_o.id = s1_q.trk;
+  cha_rc_events_t pipe_events;
+  cha_rc_events_t pipe_events_q;
 
   always_comb begin
-    pipe_regs_events_o = miss_events;
-    pipe_regs_events_o.hit = s1_go && (s1_q.op == PIPE_OP_NEW) && req_hit_s1;
-    pipe_regs_events_o.miss = s1_go && (s1_q.op == PIPE_OP_NEW) && !req_hit_s1;
-    pipe_regs_events_o.recall = s1_go && is_recall_s1 && !killed_s1;
-    pipe_regs_events_o.recall_data = s1_go && is_recall_s1 && !killed_s1 && s2_next.answer_data;
+    pipe_events = '0;
+    pipe_events.hit = s1_go && (s1_q.op == PIPE_OP_NEW) && req_hit_s1;
+    pipe_events.miss = s1_go && (s1_q.op == PIPE_OP_NEW) && !req_hit_s1;
+    pipe_events.recall = s1_go && is_recall_s1 && !killed_s1;
+    pipe_events.recall_data = s1_go && is_recall_s1 && !killed_s1 && s2_next.answer_data;
   end
+
+  // Register the pipeline's record and events; the miss table registers its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_regs_err_valid_o <= 1'b0;
+      pipe_regs_err_rec_o <= '0;
+      pipe_events_q <= '0;
+    end else begin
+      pipe_regs_err_valid_o <= s1_go && recall_unexpected_s1;
+      pipe_regs_err_rec_o.code <= RC_ERR_UNEXP_RECALL;
+      pipe_regs_err_rec_o.home <= home_s1;
+      pipe_regs_err_rec_o.line <= s1_q.line;
+      pipe_regs_err_rec_o.id <= s1_q.trk;
+      pipe_events_q <= pipe_events;
+    end
+  end
+
+  assign pipe_regs_events_o = pipe_events_q | miss_events;
 
   always_comb begin
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
