@@ -272,6 +272,11 @@ or ``RC_ERR_UNEXP_DATA``), an unexpected response (``RC_ERR_UNEXP_RSP``, held
 in a one-entry register, a second one while it waits is dropped), and timeouts
 (``RC_ERR_MISS_TIMEOUT``), which wait in their entries until the lane is free.
 
+Error records, event counts and the count of reservations given back leave
+``cha_rc_pipe`` through registers, one cycle after their cause. The pipeline's
+own lane carries ``RC_ERR_UNEXP_RECALL`` for a recall of a line whose read-own
+is out and not yet acknowledged, which is answered as not held.
+
 Writeback table
 ---------------
 
