@@ -442,8 +442,7 @@ module cha_rc_core_tb;
       end
 
       // Recalls, one at a time
-      if (home_pipe_recall_valid && pipe_home_recall_ready && !home_abort[0])
-        home_pipe_recall_valid <= 1'b0;
+      if (home_pipe_recall_valid && pipe_home_recall_ready) home_pipe_recall_valid <= 1'b0;
       if (!recall_out && !home_abort[0] && ($urandom % 16 == 0)) begin
         automatic int unsigned index = $urandom % NUM_LINES;
         if (owned[index]) begin
