@@ -288,22 +288,27 @@ module cha_rc_core_tb;
   int unsigned wb_used = 0;
   int free_pending = -1;
 
+  // The table's outputs come from registered copies, so the design samples them free of races
+  logic [RC_WB-1:0] wb_valid_q;
+  cha_line_t [RC_WB-1:0] wb_line_q;
+  logic [RC_WB-1:0] wb_dirty_q;
+  logic wb_reserve_ok_q;
+
   always_comb begin
     wb_pipe_lookup_hit = 1'b0;
     wb_pipe_lookup_entry = '0;
     wb_pipe_lookup_writeback = 1'b0;
     for (int unsigned entry = 0; entry < RC_WB; entry++) begin
-      if (wb_entries[entry].valid && test_line(
-              wb_entries[entry].index
-          ) == pipe_wb_lookup_line) begin
+      if (wb_valid_q[entry] && wb_line_q[entry] == pipe_wb_lookup_line) begin
         wb_pipe_lookup_hit = 1'b1;
         wb_pipe_lookup_entry = cha_rc_wb_idx_t'(entry);
-        wb_pipe_lookup_writeback = wb_entries[entry].dirty;
+        wb_pipe_lookup_writeback = wb_dirty_q[entry];
       end
     end
   end
 
-  assign wb_pipe_reserve_ok = (wb_reserved + wb_used < RC_WB);
+  assign wb_pipe_reserve_ok = wb_reserve_ok_q;
+
 
   function automatic bit in_wb(int unsigned index);
     for (int unsigned entry = 0; entry < RC_WB; entry++) begin
@@ -505,6 +510,14 @@ module cha_rc_core_tb;
           end
         end
       end
+
+      // Publish the table for the next cycle
+      for (int unsigned entry = 0; entry < RC_WB; entry++) begin
+        wb_valid_q[entry] <= wb_entries[entry].valid;
+        wb_line_q[entry]  <= test_line(wb_entries[entry].index);
+        wb_dirty_q[entry] <= wb_entries[entry].dirty;
+      end
+      wb_reserve_ok_q <= (wb_reserved + wb_used < RC_WB);
     end
   end
 
@@ -571,6 +584,10 @@ module cha_rc_core_tb;
       grant_active[home] = 1'b0;
     end
     for (int unsigned entry = 0; entry < RC_WB; entry++) wb_entries[entry].valid = 1'b0;
+    wb_valid_q = '0;
+    wb_line_q = '0;
+    wb_dirty_q = '0;
+    wb_reserve_ok_q = 1'b1;
     for (int unsigned tag = 0; tag < RC_TAGS; tag++) begin
       tag_busy[tag] = 1'b0;
       error_expected[tag] = 1'b0;
