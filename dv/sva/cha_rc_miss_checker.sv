@@ -25,8 +25,6 @@ module cha_rc_miss_checker
     input logic                                             wb_pipe_reserve_ok_i,
     input cha_rc_miss_update_t                              pipe_miss_update_s1_i,
     input logic                                             miss_pipe_free_s1_o,
-    input logic                [RC_HOMES-1:0]               offer_lock_q,
-    input logic                [RC_HOMES-1:0]               ack_lock_q,
     input cha_rc_miss_idx_t    [RC_HOMES-1:0]               offer_entry,
     input cha_rc_miss_idx_t    [RC_HOMES-1:0]               ack_entry,
     input cha_rc_miss_idx_t                                 fill_entry,

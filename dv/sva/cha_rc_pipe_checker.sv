@@ -22,7 +22,6 @@ module cha_rc_pipe_checker
     input cha_rc_miss_req_t      [RC_HOMES-1:0]            miss_home_req_o,
     input logic                                            pipe_wb_victim_valid_o,
     input cha_rc_victim_t                                  pipe_wb_victim_o,
-    input logic                                            pipe_wb_recall_valid_o,
     input logic                  [RC_HOMES-1:0]            home_abort_i,
     input logic                                            s1_valid_q,
     input logic                                            s1_go,
@@ -49,8 +48,7 @@ module cha_rc_pipe_checker
     input logic                  [ RC_WAYS-1:0]            new_valid_s1,
     input logic                  [ RC_WAYS-1:0]            valid_s1,
     input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_en_s2,
-    input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_we_s3,
-    input logic                                            s3_valid_q
+    input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_we_s3
 );
 
   default clocking cb @(posedge clk);
