@@ -274,8 +274,9 @@ in a one-entry register, a second one while it waits is dropped), and timeouts
 
 Error records, event counts and the count of reservations given back leave
 ``cha_rc_pipe`` through registers, one cycle after their cause. The pipeline's
-own lane carries ``RC_ERR_UNEXP_RECALL`` for a recall of a line whose read-own
-is out and not yet acknowledged, which is answered as not held.
+own lane carries ``RC_ERR_UNEXP_RECALL`` for a recall of a line that is in
+neither the array nor the writeback table but has a miss entry waiting for its
+grant. Such a recall is answered as not held.
 
 Writeback table
 ---------------

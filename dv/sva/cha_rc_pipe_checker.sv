@@ -38,7 +38,7 @@ module cha_rc_pipe_checker
     input logic                                            is_recall_s1,
     input logic                                            array_hit_s1,
     input logic                                            recall_wb_s1,
-    input logic                                            cam_sent_s1,
+    input logic                                            cam_miss_s1,
     input logic                  [ RC_WAYS-1:0]            hit_vector_s1,
     input logic                                            tag_wr_en_s1,
     input cha_rc_way_t                                     fill_way_s1,
@@ -90,9 +90,9 @@ module cha_rc_pipe_checker
   a_macro_free :
   assert property ((data_en_s2 & data_we_s3) == '0);
 
-  // A recall never finds a miss entry whose read-own is out and unacknowledged
+  // A recall never finds a miss entry waiting for its grant
   a_recall_not_on_open_miss :
-  assert property (s1_go && is_recall_s1 && !array_hit_s1 && !recall_wb_s1 |-> !cam_sent_s1);
+  assert property (s1_go && is_recall_s1 && !array_hit_s1 && !recall_wb_s1 |-> !cam_miss_s1);
 
   // Every accepted request gets exactly one response
   logic [RC_TAGS-1:0] tag_busy_q;

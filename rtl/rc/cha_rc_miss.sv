@@ -32,7 +32,7 @@ module cha_rc_miss
     // Look up the line in S1
     input  cha_line_t        pipe_miss_lookup_line_s1_i,
     output logic             miss_pipe_cam_hit_s1_o,
-    output logic             miss_pipe_cam_sent_s1_o,
+    output logic             miss_pipe_cam_miss_s1_o,
     output cha_rc_miss_idx_t miss_pipe_cam_entry_s1_o,
     output logic             miss_pipe_park_hit_s1_o,
     output logic             miss_pipe_parked_s1_o,
@@ -300,7 +300,7 @@ module cha_rc_miss
   end
 
   assign miss_pipe_cam_hit_s1_o = (cam_match != '0);
-  assign miss_pipe_cam_sent_s1_o = ((cam_match & is_miss & sent_q) != '0);
+  assign miss_pipe_cam_miss_s1_o = ((cam_match & is_miss) != '0);
   assign miss_pipe_entry_replay_s1_o = valid_q[pipe_miss_entry_s1_i]
       && (kind_q[pipe_miss_entry_s1_i] == ENTRY_REPLAY);
 

@@ -109,7 +109,7 @@ module cha_rc_pipe
   cha_rc_payload_t waiting_payload_s1;
   cha_rc_line_data_t fill_line_s1;
   logic cam_hit_s1;
-  logic cam_sent_s1;
+  logic cam_miss_s1;
   cha_rc_miss_idx_t cam_entry_s1;
   logic park_hit_s1;
   logic parked_s1;
@@ -145,7 +145,7 @@ module cha_rc_pipe
       .miss_pipe_fill_line_s1_o     (fill_line_s1),
       .pipe_miss_lookup_line_s1_i   (s1_q.line),
       .miss_pipe_cam_hit_s1_o       (cam_hit_s1),
-      .miss_pipe_cam_sent_s1_o      (cam_sent_s1),
+      .miss_pipe_cam_miss_s1_o      (cam_miss_s1),
       .miss_pipe_cam_entry_s1_o     (cam_entry_s1),
       .miss_pipe_park_hit_s1_o      (park_hit_s1),
       .miss_pipe_parked_s1_o        (parked_s1),
@@ -432,7 +432,7 @@ module cha_rc_pipe
   assign recall_dirty_s1 = recall_hit_s1 && dirty_s1[hit_way_s1];
   assign recall_wb_s1 = is_recall_s1 && !array_hit_s1 && wb_pipe_lookup_hit_i
       && !(wb_miss_free_valid_i && (wb_miss_free_entry_i == wb_pipe_lookup_entry_i));
-  assign recall_unexpected_s1 = is_recall_s1 && !array_hit_s1 && !recall_wb_s1 && cam_sent_s1;
+  assign recall_unexpected_s1 = is_recall_s1 && !array_hit_s1 && !recall_wb_s1 && cam_miss_s1;
 
   assign victim_valid_s1 = is_fill_s1 && valid_s1[fill_way_s1];
   assign victim_dirty_s1 = victim_valid_s1 && dirty_s1[fill_way_s1];
@@ -726,7 +726,7 @@ module cha_rc_pipe
 
   // Errors, events and status
 
-  // Log a recall of a line whose read-own is out and unacknowledged, answered as not held
+  // Log a recall of a line that waits for its grant, which is answered as not held
   cha_rc_events_t pipe_events;
   cha_rc_events_t pipe_events_q;
 
