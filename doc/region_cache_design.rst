@@ -237,14 +237,18 @@ and the fill buffer (``cha_rc_miss_fill``).
      - Meaning
    * - Miss
      - Waits for a writeback reservation, for the line to leave the writeback
-       table, for the home unit to send the read-own, for both beats and for the
-       acknowledge to be taken. Then its fill can be picked.
+       table, for the home unit to send the read-own and for both beats. Then
+       its fill can be picked, whether or not the acknowledge has left.
    * - Replay
      - The line is installed and the waiters behind the oldest are replaying.
        The entry stays in the line CAM until its list is empty.
    * - Error
      - Ended by an error answer or an abort. The entry has left the line CAM and
        its waiters get error responses in order.
+   * - Done
+     - Filled with no waiter left, but its acknowledge has not yet left. The
+       entry is out of the line CAM and frees when the home unit takes the
+       acknowledge.
 
 Every accepted request keeps its line, beat and opcode in flops and its byte
 enables and data in a 1R1W array, indexed by its tag. The waiting lists of the
@@ -263,7 +267,10 @@ that home whose read-own has been sent and which lacks that beat. Beats with
 ``error`` clear are written into the fill buffer, one 1R1W array per beat. When
 both beats are in, the entry offers ``RSP_ACK`` with the grant's ``trk_id``, or,
 if either beat had ``error`` set, ends as an error entry and gives its
-reservation back. Read-own offers and acknowledges go out per home, lowest entry
+reservation back. The acknowledge waits for neither the fill op nor the
+pipeline. An entry is not freed, and does not offer a new read-own after missing
+again, until its acknowledge has left, so its transaction ID is never reused
+while the home waits for that acknowledge. Read-own offers and acknowledges go out per home, lowest entry
 first, and an offer once shown is held until the home unit takes it.
 
 Each miss entry counts timeout ticks in a 2-bit age and reports once at age 2.

@@ -36,7 +36,7 @@ module cha_rc_miss_checker
     input logic                [ RC_MISS-1:0]               sent_q,
     input logic                [ RC_MISS-1:0][   BEATS-1:0] beats_q,
     input logic                [ RC_MISS-1:0]               error_q,
-    input logic                [ RC_MISS-1:0]               acked_q,
+    input logic                [ RC_MISS-1:0]               ack_pending_q,
     input cha_rc_tag_t         [ RC_MISS-1:0]               head_q
 );
 
@@ -63,7 +63,8 @@ module cha_rc_miss_checker
     assert property (miss_home_req_valid_o[h] && home_miss_req_ready_i[h]
                      |-> valid_q[offer_entry[h]] && (kind_q[offer_entry[h]] == ENTRY_MISS)
                      && reserved_q[offer_entry[h]] && !wb_wait_q[offer_entry[h]]
-                     && !sent_q[offer_entry[h]] && (miss_home_req_o[h].entry == offer_entry[h]));
+                     && !sent_q[offer_entry[h]] && !ack_pending_q[offer_entry[h]]
+                     && (miss_home_req_o[h].entry == offer_entry[h]));
 
     // No other entry holds the line of a read-own
     a_read_own_alone :
@@ -71,11 +72,10 @@ module cha_rc_miss_checker
         miss_home_req_o[h].line
     ) == 1);
 
-    // Acknowledge only after both beats of a grant without error
+    // Acknowledge only a grant whose two beats came without error, and once
     a_ack_after_beats :
     assert property (miss_home_ack_valid_o[h] && home_miss_ack_ready_i[h]
-                     |-> valid_q[ack_entry[h]] && (beats_q[ack_entry[h]] == '1) && !error_q[ack_entry[h]]
-                     && !acked_q[ack_entry[h]]);
+                     |-> valid_q[ack_entry[h]] && ack_pending_q[ack_entry[h]]);
 
     // Inbound beats wait only on another home's beat
     a_beat_taken :
@@ -87,7 +87,7 @@ module cha_rc_miss_checker
     int unsigned count;
     count = 0;
     for (int unsigned e = 0; e < RC_MISS; e++) begin
-      if (valid_q[e] && (kind_q[e] != ENTRY_ERROR) && (line_q[e] == line)) count++;
+      if (valid_q[e] && (kind_q[e] inside {ENTRY_MISS, ENTRY_REPLAY}) && (line_q[e] == line)) count++;
     end
     return count;
   endfunction
@@ -96,7 +96,7 @@ module cha_rc_miss_checker
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned e = 0; e < RC_MISS; e++) begin
-        if (valid_q[e] && (kind_q[e] != ENTRY_ERROR)) begin
+        if (valid_q[e] && (kind_q[e] inside {ENTRY_MISS, ENTRY_REPLAY})) begin
           a_line_unique :
           assert (entries_of_line(line_q[e]) == 1)
           else $error("two miss entries hold line %h", line_q[e]);
@@ -105,10 +105,20 @@ module cha_rc_miss_checker
     end
   end
 
-  // A fill op takes an acknowledged entry with both beats
-  a_fill_acked :
+  // A fill op takes an entry with both beats of a grant
+  a_fill_granted :
   assert property (pipe_miss_take_fill_s0_i |-> miss_pipe_fill_valid_s0_o && valid_q[fill_entry]
-                   && (kind_q[fill_entry] == ENTRY_MISS) && acked_q[fill_entry] && (beats_q[fill_entry] == '1));
+                   && (kind_q[fill_entry] == ENTRY_MISS) && (beats_q[fill_entry] == '1)
+                   && !error_q[fill_entry]);
+
+  // The acknowledge of a grant is set when its second beat arrives and stays until it leaves
+  for (genvar e = 0; e < RC_MISS; e++) begin : g_entry
+    a_ack_kept :
+    assert property (ack_pending_q[e] && !(|(miss_home_ack_valid_o & home_miss_ack_ready_i)) |=> ack_pending_q[e]
+                     || !valid_q[e] || (kind_q[e] == ENTRY_ERROR));
+    a_done_waits_for_ack :
+    assert property (valid_q[e] && (kind_q[e] == ENTRY_DONE) |-> ack_pending_q[e]);
+  end
   a_replay_offered :
   assert property (pipe_miss_take_replay_s0_i |-> miss_pipe_replay_valid_s0_o);
   a_retry_offered :
@@ -132,7 +142,7 @@ module cha_rc_miss_checker
   a_join_live :
   assert property ((pipe_miss_update_s1_i.act == MISS_ACT_JOIN)
                    |-> valid_q[pipe_miss_update_s1_i.entry]
-                   && (kind_q[pipe_miss_update_s1_i.entry] != ENTRY_ERROR)
+                   && (kind_q[pipe_miss_update_s1_i.entry] inside {ENTRY_MISS, ENTRY_REPLAY})
                    && (line_q[pipe_miss_update_s1_i.entry] == pipe_miss_update_s1_i.line));
   a_remiss_replays :
   assert property ((pipe_miss_update_s1_i.act == MISS_ACT_REMISS)

@@ -14,7 +14,8 @@ package cha_rc_core_pkg;
   typedef enum logic [1:0] {
     ENTRY_MISS   = 2'h0,
     ENTRY_REPLAY = 2'h1,
-    ENTRY_ERROR  = 2'h2
+    ENTRY_ERROR  = 2'h2,
+    ENTRY_DONE   = 2'h3
   } cha_rc_entry_kind_e;
 
   // Pipeline operations

@@ -88,7 +88,7 @@ module cha_rc_miss
   logic               [RC_MISS-1:0][   BEATS-1:0] beats_q;
   logic               [RC_MISS-1:0]               error_q;
   logic               [RC_MISS-1:0][TXN_ID_W-1:0] trk_q;
-  logic               [RC_MISS-1:0]               acked_q;
+  logic               [RC_MISS-1:0]               ack_pending_q;
   logic               [RC_MISS-1:0]               fill_picked_q;
   cha_rc_tag_t        [RC_MISS-1:0]               head_q;
   cha_rc_tag_t        [RC_MISS-1:0]               tail_q;
@@ -218,7 +218,7 @@ module cha_rc_miss
     fill_ready   = '0;
     recall_match = '0;
     for (int unsigned e = 0; e < RC_MISS; e++) begin
-      fill_ready[e] = is_miss[e] && acked_q[e] && !fill_picked_q[e];
+      fill_ready[e] = is_miss[e] && (beats_q[e] == '1) && !error_q[e] && !fill_picked_q[e];
       recall_match[e] = fill_ready[e] && pipe_miss_recall_valid_s0_i
           && (line_q[e] == pipe_miss_recall_line_s0_i);
     end
@@ -250,7 +250,8 @@ module cha_rc_miss
     replay_ready = '0;
     replay_entry = '0;
     for (int unsigned e = 0; e < RC_MISS; e++) begin
-      replay_ready[e] = valid_q[e] && cursor_valid_q[e] && (kind_q[e] != ENTRY_MISS);
+      replay_ready[e] = valid_q[e] && cursor_valid_q[e]
+          && ((kind_q[e] == ENTRY_REPLAY) || (kind_q[e] == ENTRY_ERROR));
     end
     for (int e = RC_MISS - 1; e >= 0; e--) begin
       if (replay_ready[e]) replay_entry = cha_rc_miss_idx_t'(e);
@@ -293,7 +294,7 @@ module cha_rc_miss
   always_comb begin
     miss_pipe_cam_entry_s1_o = '0;
     for (int unsigned e = 0; e < RC_MISS; e++) begin
-      cam_match[e] = valid_q[e] && (kind_q[e] != ENTRY_ERROR)
+      cam_match[e] = valid_q[e] && ((kind_q[e] == ENTRY_MISS) || (kind_q[e] == ENTRY_REPLAY))
           && (line_q[e] == pipe_miss_lookup_line_s1_i);
       if (cam_match[e]) miss_pipe_cam_entry_s1_o = miss_pipe_cam_entry_s1_o | cha_rc_miss_idx_t'(e);
     end
@@ -355,6 +356,7 @@ module cha_rc_miss
   cha_rc_miss_idx_t [RC_HOMES-1:0] ack_entry;
   logic [RC_HOMES-1:0] offer_any;
   logic [RC_HOMES-1:0] ack_any;
+  logic [RC_MISS-1:0] ack_leaving;
 
   always_comb begin
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
@@ -364,12 +366,11 @@ module cha_rc_miss
       ack_entry[h] = '0;
       for (int e = RC_MISS - 1; e >= 0; e--) begin
         if (is_miss[e] && (entry_home[e] == cha_rc_home_t'(h)) && reserved_q[e] && !wb_wait_q[e]
-            && !sent_q[e]) begin
+            && !sent_q[e] && !ack_pending_q[e]) begin
           offer_any[h]   = 1'b1;
           offer_entry[h] = cha_rc_miss_idx_t'(e);
         end
-        if (is_miss[e] && (entry_home[e] == cha_rc_home_t'(h)) && (beats_q[e] == '1) && !error_q[e]
-            && !acked_q[e]) begin
+        if (valid_q[e] && (entry_home[e] == cha_rc_home_t'(h)) && ack_pending_q[e]) begin
           ack_any[h]   = 1'b1;
           ack_entry[h] = cha_rc_miss_idx_t'(e);
         end
@@ -381,6 +382,13 @@ module cha_rc_miss
       miss_home_req_o[h].line  = line_q[offer_entry[h]];
       miss_home_ack_valid_o[h] = ack_lock_q[h] || ack_any[h];
       miss_home_ack_trk_o[h]   = trk_q[ack_entry[h]];
+    end
+  end
+
+  always_comb begin
+    ack_leaving = '0;
+    for (int unsigned h = 0; h < RC_HOMES; h++) begin
+      if (miss_home_ack_valid_o[h] && home_miss_ack_ready_i[h]) ack_leaving[ack_entry[h]] = 1'b1;
     end
   end
 
@@ -431,7 +439,7 @@ module cha_rc_miss
       beats_q <= '0;
       error_q <= '0;
       trk_q <= '0;
-      acked_q <= '0;
+      ack_pending_q <= '0;
       fill_picked_q <= '0;
       head_q <= '0;
       tail_q <= '0;
@@ -454,9 +462,10 @@ module cha_rc_miss
           if (miss_home_req_valid_o[h] && home_miss_req_ready_i[h]
               && (offer_entry[h] == cha_rc_miss_idx_t'(e)))
             sent_q[e] <= 1'b1;
-          if (miss_home_ack_valid_o[h] && home_miss_ack_ready_i[h]
-              && (ack_entry[h] == cha_rc_miss_idx_t'(e)))
-            acked_q[e] <= 1'b1;
+        end
+        if (ack_leaving[e]) begin
+          ack_pending_q[e] <= 1'b0;
+          if (kind_q[e] == ENTRY_DONE) valid_q[e] <= 1'b0;
         end
 
         // Take inbound beats
@@ -464,6 +473,7 @@ module cha_rc_miss
           beats_q[e][beat_number] <= 1'b1;
           trk_q[e] <= beat_trk;
           if (beat_error) error_q[e] <= 1'b1;
+          if (beat_done && !beat_error_done) ack_pending_q[e] <= 1'b1;
           if (beat_error_done) begin
             kind_q[e] <= ENTRY_ERROR;
             reserved_q[e] <= 1'b0;
@@ -513,10 +523,10 @@ module cha_rc_miss
               if (this_update) begin
                 head_q[e] <= next_of_head;
                 fill_picked_q[e] <= 1'b0;
-                acked_q[e] <= 1'b0;
                 reserved_q[e] <= 1'b0;
                 if (last_waiter) begin
-                  valid_q[e] <= 1'b0;
+                  if (ack_pending_q[e] && !ack_leaving[e]) kind_q[e] <= ENTRY_DONE;
+                  else valid_q[e] <= 1'b0;
                 end else begin
                   kind_q[e] <= ENTRY_REPLAY;
                   cursor_q[e] <= next_of_head;
@@ -527,7 +537,10 @@ module cha_rc_miss
             MISS_ACT_POP: begin
               if (this_update) begin
                 head_q[e] <= next_of_head;
-                if (last_waiter) valid_q[e] <= 1'b0;
+                if (last_waiter) begin
+                  if (ack_pending_q[e] && !ack_leaving[e]) kind_q[e] <= ENTRY_DONE;
+                  else valid_q[e] <= 1'b0;
+                end
               end
             end
             default: ;
@@ -543,7 +556,6 @@ module cha_rc_miss
           sent_q[e] <= 1'b0;
           beats_q[e] <= '0;
           error_q[e] <= 1'b0;
-          acked_q[e] <= 1'b0;
           fill_picked_q[e] <= 1'b0;
           cursor_valid_q[e] <= 1'b0;
           age_q[e] <= '0;
@@ -556,6 +568,8 @@ module cha_rc_miss
         // End every entry of an aborted home with error responses
         if (abort_hit[e]) begin
           kind_q[e] <= ENTRY_ERROR;
+          if (kind_q[e] == ENTRY_DONE) valid_q[e] <= 1'b0;
+          ack_pending_q[e] <= 1'b0;
           reserved_q[e] <= 1'b0;
           cursor_q[e] <= head_q[e];
           cursor_valid_q[e] <= 1'b1;
