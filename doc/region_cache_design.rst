@@ -162,8 +162,12 @@ Throughput and latency
      - 1
      - 1
 
-The second stream meets its target only with no stall. A load stream makes none,
-because its victims are clean and no S3 write is pending.
+The second stream has no slack. Its target equals the slot bound, so it is met
+only if every slot is used, and a load stream makes no stall because its
+victims are clean. The 64 tags also bound it: two tags a line allow 32 lines in
+flight, so each line must finish within 128 cycles of its first request. With
+the home answering in 80 cycles, the crossings, the pipeline and any wait in the
+request FIFO behind fills and replays share the remaining 48 cycles.
 
 .. list-table:: Latencies in home cycles
    :header-rows: 1

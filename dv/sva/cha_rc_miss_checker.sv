@@ -87,7 +87,8 @@ module cha_rc_miss_checker
     int unsigned count;
     count = 0;
     for (int unsigned e = 0; e < RC_MISS; e++) begin
-      if (valid_q[e] && (kind_q[e] inside {ENTRY_MISS, ENTRY_REPLAY}) && (line_q[e] == line)) count++;
+      if (valid_q[e] && (kind_q[e] inside {ENTRY_MISS, ENTRY_REPLAY}) && (line_q[e] == line))
+        count++;
     end
     return count;
   endfunction
