@@ -40,6 +40,7 @@ module cha_rc_cdc
   logic                            release_hold;
   logic                            req_pop_valid;
   logic                            req_pop_ready;
+  logic                            offered_q;
   logic                            req_take;
   logic            [RC_REQS_W-1:0] reqs_q;
   logic                            buffer_valid;
@@ -157,8 +158,18 @@ module cha_rc_cdc
   );
 
   // Discard the old fabric's requests while held
-  assign cdc_pipe_req_valid = req_pop_valid && !hold_q;
-  assign req_pop_ready = hold_q || pipe_cdc_req_ready;
+  // A request already offered to the pipeline stays offered until taken, which keeps the
+  // valid and ready rules, and its response is dropped like that of any old request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= cdc_pipe_req_valid && !pipe_cdc_req_ready;
+    end
+  end
+
+  assign cdc_pipe_req_valid = req_pop_valid && (!hold_q || offered_q);
+  assign req_pop_ready = cdc_pipe_req_valid ? pipe_cdc_req_ready : hold_q;
   assign req_take = cdc_pipe_req_valid && pipe_cdc_req_ready;
 
   // Count requests in the core
