@@ -1,0 +1,2 @@
+dv/sva/cha_rc_cdc_checker.sv
+dv/sva/cha_rc_regs_checker.sv
