@@ -121,6 +121,10 @@ module cha_rc_cdc_tb;
   longint unsigned rate_accepts = 0;
   longint unsigned rate_responses = 0;
   longint unsigned first_accept_cycle = 0;
+  time accept_time;
+  time take_time;
+  time answer_time;
+  time deliver_time;
   bit wait_first_accept = 1'b0;
 
   // Drop every request of the accelerator, as its own reset does
@@ -167,6 +171,7 @@ module cha_rc_cdc_tb;
   always @(posedge fab_clk) begin
     // Responses
     if (acc_rsp_valid && acc_rsp_ready) begin
+      deliver_time = $time;
       check(fab_rst_n === 1'b1, "response delivered while the fabric is in reset");
       if (!acc_busy[acc_rsp.tag]) begin
         check(1'b0, $sformatf("response for tag %0d, which has no request", acc_rsp.tag));
@@ -187,6 +192,7 @@ module cha_rc_cdc_tb;
     if (acc_req_valid && acc_req_ready) begin
       check(fab_rst_n === 1'b1 && rst_n === 1'b1, "request accepted while in reset");
       check(old_pending() == 0, "request accepted while an old request is still in the core");
+      accept_time = $time;
       if (wait_first_accept) begin
         first_accept_cycle = fab_cycle;
         wait_first_accept  = 1'b0;
@@ -266,7 +272,11 @@ module cha_rc_cdc_tb;
       pipe_cdc_rsp_valid <= 1'b0;
       pipe_cdc_req_ready <= 1'b0;
     end else begin
-      if (cdc_pipe_req_valid && pipe_cdc_req_ready) pipe_take(cdc_pipe_req);
+      if (cdc_pipe_req_valid && pipe_cdc_req_ready) begin
+        take_time = $time;
+        pipe_take(cdc_pipe_req);
+      end
+      if (pipe_cdc_rsp_valid) answer_time = $time;
 
       // Answer one request a cycle, a random one of those that are due
       begin
@@ -428,6 +438,45 @@ module cha_rc_cdc_tb;
   endtask
 
   // Measure the accepted requests and delivered responses a cycle at equal clocks
+  // Measure the latency of one request and its response, alone at equal clocks
+  task automatic measure_latency();
+    longint unsigned start;
+    acc_valid_pct = 100;
+    acc_ready_pct = 100;
+    pipe_ready_pct = 100;
+    pipe_delay_max = 0;
+    start = accepted;
+    acc_send = 1'b1;
+    while (accepted == start) @(posedge fab_clk);
+    acc_send = 1'b0;
+    drain("latency");
+    $display("cdc: latency at equal clocks: request %0d home cycles from the port to the pipeline",
+             (take_time - accept_time + 2 * HOME_HALF - 1) / (2 * HOME_HALF));
+    $display(
+        "cdc: latency at equal clocks: response %0d fabric cycles from the pipeline to the port",
+        (deliver_time - answer_time + 2 * fab_half - 1) / (2 * fab_half));
+  endtask
+
+  // Measure how long a fabric reset keeps the port closed with nothing in the core
+  task automatic measure_reset_release();
+    longint unsigned released;
+    acc_send = 1'b1;
+    acc_valid_pct = 100;
+    fab_cycles(20);
+    drain("reset release");
+    acc_send = 1'b1;
+    @(negedge fab_clk) fab_rst_n = 1'b0;
+    fab_cycles(3);
+    @(negedge fab_clk) fab_rst_n = 1'b1;
+    released = fab_cycle;
+    wait_first_accept = 1'b1;
+    while (wait_first_accept) @(posedge clk);
+    $display(
+        "cdc: fabric reset at equal clocks: first request accepted %0d fabric cycles after the reset ends",
+        first_accept_cycle - released);
+    drain("reset release");
+  endtask
+
   task automatic measure_rate();
     acc_valid_pct = 100;
     acc_ready_pct = 100;
@@ -482,6 +531,8 @@ module cha_rc_cdc_tb;
     // Full rate at equal clocks
     set_ratio(90, "1.0");
     measure_rate();
+    measure_latency();
+    measure_reset_release();
 
     // Stopped fabric clock with requests in the core
     set_ratio(100, "0.9");

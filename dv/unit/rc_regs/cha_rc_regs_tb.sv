@@ -354,7 +354,9 @@ module cha_rc_regs_tb;
 
     $display("rc regs: error log");
     post_records(RC_ERR_LANES'(5), 1, expected);
-    post_records({RC_ERR_LANES{1'b1}}, 2, expected);
+    for (int round = 2; expected.size() <= RC_LOG_DEPTH; round++) begin
+      post_records({RC_ERR_LANES{1'b1}}, round, expected);
+    end
     repeat (2) @(posedge clk);
     check(expected.size() > RC_LOG_DEPTH, "more records than the log holds");
     expect_reg(RC_REG_ERRLOG_STATUS,
