@@ -501,6 +501,8 @@ module cha_rc_cdc_tb;
     acc_rsp_ready = 1'b0;
     pipe_cdc_req_ready = 1'b0;
     pipe_cdc_rsp_valid = 1'b0;
+    acc_req_valid = 1'b1;
+    acc_req = new_request(cha_rc_tag_t'($urandom_range(RC_TAGS - 1)));
 
     // Both resets, the fabric's released first, with a request offered throughout
     $display("cdc: reset");
