@@ -14,16 +14,16 @@ module cha_rc_cdc
     output logic                            acc_rsp_valid_o,
     input  logic                            acc_rsp_ready_i,
     output cha_rc_acc_rsp_t                 acc_rsp_o,
-    output logic                            cdc_pipe_req_valid,
-    input  logic                            pipe_cdc_req_ready,
-    output cha_rc_acc_req_t                 cdc_pipe_req,
-    input  logic                            pipe_cdc_rsp_valid,
-    input  cha_rc_acc_rsp_t                 pipe_cdc_rsp,
-    input  logic                            regs_cdc_fab_enable,
-    output logic                            cdc_regs_port_ready,
-    output logic                            cdc_regs_reset_hold,
-    output logic                            cdc_regs_fab_in_reset,
-    output logic            [RC_REQS_W-1:0] cdc_regs_reqs
+    output logic                            cdc_pipe_req_valid_o,
+    input  logic                            pipe_cdc_req_ready_i,
+    output cha_rc_acc_req_t                 cdc_pipe_req_o,
+    input  logic                            pipe_cdc_rsp_valid_i,
+    input  cha_rc_acc_rsp_t                 pipe_cdc_rsp_i,
+    input  logic                            regs_cdc_fab_enable_i,
+    output logic                            cdc_regs_port_ready_o,
+    output logic                            cdc_regs_reset_hold_o,
+    output logic                            cdc_regs_fab_in_reset_o,
+    output logic            [RC_REQS_W-1:0] cdc_regs_reqs_o
 );
 
   localparam int unsigned COUNT_W = $clog2(RC_CDC_DEPTH + 1);
@@ -144,7 +144,7 @@ module cha_rc_cdc
   ) u_req_fifo (
       .wr_clk      (fab_clk),
       .wr_rst_n    (fab_ptr_rst_n),
-      .push_valid_i(acc_req_valid_i && fab_port_ready_q),
+      .push_valid_i(acc_req_valid_i && fab_open && fab_enable),
       .push_ready_o(req_push_ready),
       .push_data_i (acc_req_i),
       .wr_free_o   (req_fab_free),
@@ -153,7 +153,7 @@ module cha_rc_cdc
       .rd_rst_n    (rst_n),
       .pop_valid_o (req_pop_valid),
       .pop_ready_i (req_pop_ready),
-      .pop_data_o  (cdc_pipe_req),
+      .pop_data_o  (cdc_pipe_req_o),
       .rd_count_o  (req_core_count)
   );
 
@@ -164,19 +164,19 @@ module cha_rc_cdc
     if (!rst_n) begin
       offered_q <= 1'b0;
     end else begin
-      offered_q <= cdc_pipe_req_valid && !pipe_cdc_req_ready;
+      offered_q <= cdc_pipe_req_valid_o && !pipe_cdc_req_ready_i;
     end
   end
 
-  assign cdc_pipe_req_valid = req_pop_valid && (!hold_q || offered_q);
-  assign req_pop_ready = cdc_pipe_req_valid ? pipe_cdc_req_ready : hold_q;
-  assign req_take = cdc_pipe_req_valid && pipe_cdc_req_ready;
+  assign cdc_pipe_req_valid_o = req_pop_valid && (!hold_q || offered_q);
+  assign req_pop_ready = cdc_pipe_req_valid_o ? pipe_cdc_req_ready_i : hold_q;
+  assign req_take = cdc_pipe_req_valid_o && pipe_cdc_req_ready_i;
 
   // Count requests in the core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reqs_q <= '0;
-    end else if (req_take != pipe_cdc_rsp_valid) begin
+    end else if (req_take != pipe_cdc_rsp_valid_i) begin
       reqs_q <= req_take ? reqs_q + 1'b1 : reqs_q - 1'b1;
     end
   end
@@ -186,8 +186,8 @@ module cha_rc_cdc
       .clk        (clk),
       .rst_n      (rst_n),
       .flush_i    (hold_q),
-      .rsp_valid_i(pipe_cdc_rsp_valid),
-      .rsp_i      (pipe_cdc_rsp),
+      .rsp_valid_i(pipe_cdc_rsp_valid_i),
+      .rsp_i      (pipe_cdc_rsp_i),
       .out_valid_o(buffer_valid),
       .out_o      (buffer_rsp),
       .out_free_i (rsp_free),
@@ -233,7 +233,7 @@ module cha_rc_cdc
   cha_sync u_enable_sync (
       .clk   (fab_clk),
       .rst_n (fab_port_rst_n),
-      .data_i(regs_cdc_fab_enable),
+      .data_i(regs_cdc_fab_enable_i),
       .data_o(fab_enable)
   );
 
@@ -245,7 +245,7 @@ module cha_rc_cdc
     end
   end
 
-  assign acc_req_ready_o = fab_port_ready_q && req_push_ready;
+  assign acc_req_ready_o = fab_open && fab_enable && req_push_ready;
 
   // Drop responses that reach the fabric side before the port opens
   // They can only be the old fabric's, because no request enters before the port opens.
@@ -264,9 +264,9 @@ module cha_rc_cdc
     end
   end
 
-  assign cdc_regs_port_ready = fab_ready_core || fab_ready_core_q || req_pop_valid;
-  assign cdc_regs_reset_hold = hold_q;
-  assign cdc_regs_fab_in_reset = fab_reset_seen;
-  assign cdc_regs_reqs = reqs_q;
+  assign cdc_regs_port_ready_o = fab_ready_core || fab_ready_core_q || req_pop_valid;
+  assign cdc_regs_reset_hold_o = hold_q;
+  assign cdc_regs_fab_in_reset_o = fab_reset_seen;
+  assign cdc_regs_reqs_o = reqs_q;
 
 endmodule

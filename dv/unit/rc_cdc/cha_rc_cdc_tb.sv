@@ -63,26 +63,26 @@ module cha_rc_cdc_tb;
   logic            [RC_REQS_W-1:0] cdc_regs_reqs;
 
   cha_rc_cdc dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .fab_clk              (fab_clk),
-      .fab_rst_n            (fab_rst_n),
-      .acc_req_valid_i      (acc_req_valid),
-      .acc_req_ready_o      (acc_req_ready),
-      .acc_req_i            (acc_req),
-      .acc_rsp_valid_o      (acc_rsp_valid),
-      .acc_rsp_ready_i      (acc_rsp_ready),
-      .acc_rsp_o            (acc_rsp),
-      .cdc_pipe_req_valid   (cdc_pipe_req_valid),
-      .pipe_cdc_req_ready   (pipe_cdc_req_ready),
-      .cdc_pipe_req         (cdc_pipe_req),
-      .pipe_cdc_rsp_valid   (pipe_cdc_rsp_valid),
-      .pipe_cdc_rsp         (pipe_cdc_rsp),
-      .regs_cdc_fab_enable  (regs_cdc_fab_enable),
-      .cdc_regs_port_ready  (cdc_regs_port_ready),
-      .cdc_regs_reset_hold  (cdc_regs_reset_hold),
-      .cdc_regs_fab_in_reset(cdc_regs_fab_in_reset),
-      .cdc_regs_reqs        (cdc_regs_reqs)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .fab_clk                (fab_clk),
+      .fab_rst_n              (fab_rst_n),
+      .acc_req_valid_i        (acc_req_valid),
+      .acc_req_ready_o        (acc_req_ready),
+      .acc_req_i              (acc_req),
+      .acc_rsp_valid_o        (acc_rsp_valid),
+      .acc_rsp_ready_i        (acc_rsp_ready),
+      .acc_rsp_o              (acc_rsp),
+      .cdc_pipe_req_valid_o   (cdc_pipe_req_valid),
+      .pipe_cdc_req_ready_i   (pipe_cdc_req_ready),
+      .cdc_pipe_req_o         (cdc_pipe_req),
+      .pipe_cdc_rsp_valid_i   (pipe_cdc_rsp_valid),
+      .pipe_cdc_rsp_i         (pipe_cdc_rsp),
+      .regs_cdc_fab_enable_i  (regs_cdc_fab_enable),
+      .cdc_regs_port_ready_o  (cdc_regs_port_ready),
+      .cdc_regs_reset_hold_o  (cdc_regs_reset_hold),
+      .cdc_regs_fab_in_reset_o(cdc_regs_fab_in_reset),
+      .cdc_regs_reqs_o        (cdc_regs_reqs)
   );
 
   // The pipeline's answer to a request, a function of every request field
