@@ -20,19 +20,20 @@ module cha_rc_regs_checker
     input logic                                              irq_o,
     input logic            [       IRQ_W-1:0]                irq_status_q,
     input logic            [       IRQ_W-1:0]                irq_enable_q,
-    input logic            [RC_ERR_LANES-1:0]                err_valid,
-    input cha_rc_err_rec_t [RC_ERR_LANES-1:0]                err_rec,
+    input logic            [RC_ERR_LANES-1:0]                err_valid_i,
+    input cha_rc_err_rec_t [RC_ERR_LANES-1:0]                err_rec_i,
     input logic                                              log_pop,
     input logic                                              log_head_valid,
     input cha_rc_err_rec_t                                   log_head,
     input logic            [ LOG_COUNT_W-1:0]                log_count,
     input logic            [      LOST_W-1:0]                log_lost_count,
     input logic            [RC_TIMEOUT_W-1:0]                miss_timeout_q,
-    input logic                                              regs_all_timeout_tick,
-    input logic            [    RC_HOMES-1:0]                regs_home_abort,
-    input logic            [    RC_HOMES-1:0]                home_abort,
-    input logic            [    RC_HOMES-1:0]                pipe_home_abort_done,
+    input logic                                              regs_all_timeout_tick_o,
+    input logic            [    RC_HOMES-1:0]                regs_home_abort_o,
+    input logic            [    RC_HOMES-1:0]                home_abort_i,
+    input logic            [    RC_HOMES-1:0]                pipe_regs_abort_busy_i,
     input logic            [    RC_HOMES-1:0]                abort_busy_q,
+    input logic            [    RC_HOMES-1:0]                home_regs_err_lost_i,
     input logic                                              clear_q,
     input logic            [ RC_COUNTERS-1:0][COUNTER_W-1:0] counter_q
 );
@@ -51,21 +52,22 @@ module cha_rc_regs_checker
 
   // Home aborts only from a write of HOME_CMD in its access phase
   a_abort_write :
-  assert property ((regs_home_abort != '0)
+  assert property ((regs_home_abort_o != '0)
       |-> apb_psel_i && apb_penable_i && apb_pwrite_i && (apb_paddr_i == RC_REG_HOME_CMD));
 
-  // Abort busy from the abort until its done report
-  a_abort_busy_set :
-  assert property ((home_abort != '0) |=> ((abort_busy_q & $past(
-      home_abort
-  )) == $past(
-      home_abort
-  )));
+  // Abort busy from the abort until the pipeline's busy level falls
+  a_abort_busy :
+  assert property (abort_busy_q == $past(home_abort_i | pipe_regs_abort_busy_i));
 
-  a_abort_busy_clear :
-  assert property (((pipe_home_abort_done & ~home_abort) != '0) |=> ((abort_busy_q & $past(
-      pipe_home_abort_done & ~home_abort
-  )) == '0));
+  logic [RC_HOMES-1:0] abort_done;
+  assign abort_done = abort_busy_q & ~(home_abort_i | pipe_regs_abort_busy_i);
+
+  a_abort_done_irq :
+  assert property ((abort_done != '0) |=> ((irq_status_q[4+:RC_HOMES] & $past(
+      abort_done
+  )) == $past(
+      abort_done
+  )));
 
   // One level interrupt, registered from the enabled status bits
   a_irq_rise :
@@ -76,7 +78,7 @@ module cha_rc_regs_checker
 
   // Timeout tick, once every MISS_TIMEOUT cycles and never while it is 0
   a_tick_disabled :
-  assert property ((miss_timeout_q == '0) |=> !regs_all_timeout_tick);
+  assert property ((miss_timeout_q == '0) |=> !regs_all_timeout_tick_o);
 
   longint unsigned since_tick;
   logic [RC_TIMEOUT_W-1:0] timeout_at_tick;
@@ -89,7 +91,7 @@ module cha_rc_regs_checker
     end else begin
       since_tick++;
       if ($changed(miss_timeout_q)) steady = 1'b0;
-      if (regs_all_timeout_tick) begin
+      if (regs_all_timeout_tick_o) begin
         if (steady && (timeout_at_tick == miss_timeout_q)) begin
           a_tick_period :
           assert (since_tick == longint'(miss_timeout_q))
@@ -115,12 +117,14 @@ module cha_rc_regs_checker
   cha_rc_err_rec_t model_q[$];
   cha_rc_err_rec_t arriving_q[$];
   longint unsigned model_lost;
+  longint unsigned lost_before;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_q.delete();
       arriving_q.delete();
-      model_lost = 0;
+      model_lost  = 0;
+      lost_before = 0;
     end else begin
       a_log_count :
       assert (int'(log_count) == model_q.size())
@@ -140,8 +144,10 @@ module cha_rc_regs_checker
         else model_lost++;
       end
       arriving_q.delete();
+      model_lost += lost_before;
+      lost_before = $countones(home_regs_err_lost_i);
       for (int lane = 0; lane < RC_ERR_LANES; lane++) begin
-        if (err_valid[lane]) arriving_q.push_back(err_rec[lane]);
+        if (err_valid_i[lane]) arriving_q.push_back(err_rec_i[lane]);
       end
     end
   end
@@ -150,10 +156,10 @@ module cha_rc_regs_checker
   cover property (log_count == LOG_COUNT_W'(RC_LOG_DEPTH));
 
   c_lanes_at_once :
-  cover property ($countones(err_valid) > 1);
+  cover property ($countones(err_valid_i) > 1);
 
   c_tick :
-  cover property (regs_all_timeout_tick);
+  cover property (regs_all_timeout_tick_o);
 
 endmodule
 

@@ -20,23 +20,22 @@ module cha_rc_regs
     output logic                                               apb_pready_o,
     output logic                                               apb_pslverr_o,
     output logic                                               irq_o,
-    output logic                                               regs_cdc_fab_enable,
-    input  logic                                               cdc_regs_port_ready,
-    input  logic                                               cdc_regs_reset_hold,
-    input  logic                                               cdc_regs_fab_in_reset,
-    input  logic            [   RC_REQS_W-1:0]                 cdc_regs_reqs,
-    output logic            [RC_TIMEOUT_W-1:0]                 regs_all_miss_timeout,
-    output logic                                               regs_all_timeout_tick,
-    output logic            [    RC_HOMES-1:0]                 regs_home_abort,
-    input  logic            [    RC_HOMES-1:0]                 home_abort,
-    input  logic            [    RC_HOMES-1:0]                 pipe_home_abort_done,
-    input  logic            [    RC_HOMES-1:0][   EPOCH_W-1:0] home_regs_epoch,
-    input  logic            [    RC_HOMES-1:0][RC_LINES_W-1:0] pipe_regs_lines_valid,
-    input  cha_rc_events_t                                     pipe_regs_events,
-    input  cha_rc_events_t                                     miss_regs_events,
-    input  cha_rc_events_t                                     wb_regs_events,
-    input  logic            [RC_ERR_LANES-1:0]                 err_valid,
-    input  cha_rc_err_rec_t [RC_ERR_LANES-1:0]                 err_rec
+    output logic                                               regs_cdc_fab_enable_o,
+    input  logic                                               cdc_regs_port_ready_i,
+    input  logic                                               cdc_regs_reset_hold_i,
+    input  logic                                               cdc_regs_fab_in_reset_i,
+    input  logic            [   RC_REQS_W-1:0]                 cdc_regs_reqs_i,
+    output logic                                               regs_all_timeout_tick_o,
+    output logic            [    RC_HOMES-1:0]                 regs_home_abort_o,
+    input  logic            [    RC_HOMES-1:0]                 home_abort_i,
+    input  logic            [    RC_HOMES-1:0]                 pipe_regs_abort_busy_i,
+    input  logic            [    RC_HOMES-1:0][   EPOCH_W-1:0] home_regs_epoch_i,
+    input  logic            [    RC_HOMES-1:0][RC_LINES_W-1:0] pipe_regs_lines_valid_i,
+    input  cha_rc_events_t                                     pipe_regs_events_i,
+    input  cha_rc_events_t                                     wb_regs_events_i,
+    input  logic            [RC_ERR_LANES-1:0]                 err_valid_i,
+    input  cha_rc_err_rec_t [RC_ERR_LANES-1:0]                 err_rec_i,
+    input  logic            [    RC_HOMES-1:0]                 home_regs_err_lost_i
 );
 
   localparam int unsigned LOG_COUNT_W = $clog2(RC_LOG_DEPTH + 1);
@@ -44,7 +43,6 @@ module cha_rc_regs
   localparam int unsigned COUNTER_W = 32;
   localparam logic [COUNTER_W-1:0] COUNTER_MAX = '1;
   localparam int unsigned INCREMENT_W = RC_EVENT_W + 2;
-  localparam int unsigned LINE_LO_W = 32 - OFFSET_W;
 
   // Interrupt status bits
   localparam int unsigned IRQ_RECORD_BIT = 0;
@@ -86,7 +84,9 @@ module cha_rc_regs
   logic            [RC_TIMEOUT_W-1:0]                  tick_count_q;
   logic            [RC_TIMEOUT_W-1:0]                  tick_count_next;
   logic                                                tick_q;
+  logic            [    RC_HOMES-1:0]                  abort_busy;
   logic            [    RC_HOMES-1:0]                  abort_busy_q;
+  logic            [    RC_HOMES-1:0]                  abort_done;
   logic            [       IRQ_W-1:0]                  irq_status_q;
   logic            [       IRQ_W-1:0]                  irq_enable_q;
   logic            [       IRQ_W-1:0]                  irq_set;
@@ -144,7 +144,7 @@ module cha_rc_regs
     if (apb_paddr_i[1:0] != 2'b00) begin
       addr_mapped = 1'b0;
     end else if (lines_hit) begin
-      read_value[RC_LINES_W-1:0] = pipe_regs_lines_valid[lines_index];
+      read_value[RC_LINES_W-1:0] = pipe_regs_lines_valid_i[lines_index];
     end else if (counter_hit) begin
       read_value = counter_q[counter_index];
     end else begin
@@ -154,10 +154,10 @@ module cha_rc_regs
           addr_writable = 1'b1;
         end
         RC_REG_FAB_STATUS: begin
-          read_value[0] = cdc_regs_port_ready;
-          read_value[1] = cdc_regs_reset_hold;
-          read_value[2] = cdc_regs_fab_in_reset;
-          read_value[REQS_LSB+:RC_REQS_W] = cdc_regs_reqs;
+          read_value[0] = cdc_regs_port_ready_i;
+          read_value[1] = cdc_regs_reset_hold_i;
+          read_value[2] = cdc_regs_fab_in_reset_i;
+          read_value[REQS_LSB+:RC_REQS_W] = cdc_regs_reqs_i;
         end
         RC_REG_MISS_TIMEOUT: begin
           read_value[RC_TIMEOUT_W-1:0] = miss_timeout_q;
@@ -166,7 +166,7 @@ module cha_rc_regs
         RC_REG_HOME_CMD: addr_writable = 1'b1;
         RC_REG_HOME_STATUS: begin
           read_value[RC_HOMES-1:0] = abort_busy_q;
-          read_value[EPOCH_LSB+:RC_HOMES*EPOCH_W] = home_regs_epoch;
+          read_value[EPOCH_LSB+:RC_HOMES*EPOCH_W] = home_regs_epoch_i;
         end
         RC_REG_IRQ_STATUS: begin
           read_value[IRQ_W-1:0] = irq_status_q;
@@ -232,8 +232,7 @@ module cha_rc_regs
     end
   end
 
-  assign regs_cdc_fab_enable = fab_enable_q;
-  assign regs_all_miss_timeout = miss_timeout_q;
+  assign regs_cdc_fab_enable_o = fab_enable_q;
 
   // Timeout tick every MISS_TIMEOUT cycles, none while it is 0
   assign tick_count_next = tick_count_q + 1'b1;
@@ -251,19 +250,22 @@ module cha_rc_regs
     end
   end
 
-  assign regs_all_timeout_tick = tick_q;
+  assign regs_all_timeout_tick_o = tick_q;
 
   // Home aborts, pulsed in the access cycle
-  assign regs_home_abort = (write_ok && (apb_paddr_i == RC_REG_HOME_CMD) && apb_pstrb_i[0])
+  assign regs_home_abort_o = (write_ok && (apb_paddr_i == RC_REG_HOME_CMD) && apb_pstrb_i[0])
       ? apb_pwdata_i[RC_HOMES-1:0] : '0;
 
-  // Abort busy from an abort until the pipeline reports it done
-  // A new abort in the cycle that an older one is reported done keeps the home busy.
+  // Abort busy from the abort until the pipeline has ended the home's last entry
+  // The pipeline's busy level starts a cycle after the abort, so the abort itself is included.
+  assign abort_busy = home_abort_i | pipe_regs_abort_busy_i;
+  assign abort_done = abort_busy_q & ~abort_busy;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_busy_q <= '0;
     end else begin
-      abort_busy_q <= home_abort | (abort_busy_q & ~pipe_home_abort_done);
+      abort_busy_q <= abort_busy;
     end
   end
 
@@ -277,8 +279,8 @@ module cha_rc_regs
     irq_set = '0;
     irq_set[IRQ_RECORD_BIT] = log_logged;
     irq_set[IRQ_LOST_BIT] = log_lost;
-    irq_set[IRQ_TIMEOUT_BIT] = (increment_q[COUNTER_TIMEOUTS] != '0);
-    irq_set[IRQ_ABORT_LSB+:RC_HOMES] = pipe_home_abort_done;
+    irq_set[IRQ_TIMEOUT_BIT] = (increment_d[COUNTER_TIMEOUTS] != '0);
+    irq_set[IRQ_ABORT_LSB+:RC_HOMES] = abort_done;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -301,25 +303,24 @@ module cha_rc_regs
 
   assign irq_o = irq_q;
 
-  // Add the events of the three units, a register ahead of the counters
+  // Add the events of the pipeline and the writeback table, a register ahead of the counters
   always_comb begin
-    increment_d[COUNTER_HITS] = INCREMENT_W'(pipe_regs_events.hit) + INCREMENT_W'(
-        miss_regs_events.hit) + INCREMENT_W'(wb_regs_events.hit);
-    increment_d[COUNTER_MISSES] = INCREMENT_W'(pipe_regs_events.miss) + INCREMENT_W'(
-        miss_regs_events.miss) + INCREMENT_W'(wb_regs_events.miss);
-    increment_d[COUNTER_RECALLS] = INCREMENT_W'(pipe_regs_events.recall) + INCREMENT_W'(
-        miss_regs_events.recall) + INCREMENT_W'(wb_regs_events.recall);
-    increment_d[COUNTER_RECALL_DATA] = INCREMENT_W'(pipe_regs_events.recall_data)
-        + INCREMENT_W'(miss_regs_events.recall_data) + INCREMENT_W'(wb_regs_events.recall_data);
-    increment_d[COUNTER_WRITEBACKS] = INCREMENT_W'(pipe_regs_events.writebacks) + INCREMENT_W'(
-        miss_regs_events.writebacks) + INCREMENT_W'(wb_regs_events.writebacks);
-    increment_d[COUNTER_EVICTS] = INCREMENT_W'(pipe_regs_events.evicts) + INCREMENT_W'(
-        miss_regs_events.evicts) + INCREMENT_W'(wb_regs_events.evicts);
-    increment_d[COUNTER_ERROR_ANSWERS] = INCREMENT_W'(pipe_regs_events.error_answers)
-        + INCREMENT_W'(miss_regs_events.error_answers)
-        + INCREMENT_W'(wb_regs_events.error_answers);
-    increment_d[COUNTER_TIMEOUTS] = INCREMENT_W'(pipe_regs_events.timeouts) + INCREMENT_W'(
-        miss_regs_events.timeouts) + INCREMENT_W'(wb_regs_events.timeouts);
+    increment_d[COUNTER_HITS] = INCREMENT_W'(pipe_regs_events_i.hit)
+        + INCREMENT_W'(wb_regs_events_i.hit);
+    increment_d[COUNTER_MISSES] = INCREMENT_W'(pipe_regs_events_i.miss)
+        + INCREMENT_W'(wb_regs_events_i.miss);
+    increment_d[COUNTER_RECALLS] = INCREMENT_W'(pipe_regs_events_i.recall)
+        + INCREMENT_W'(wb_regs_events_i.recall);
+    increment_d[COUNTER_RECALL_DATA] = INCREMENT_W'(pipe_regs_events_i.recall_data)
+        + INCREMENT_W'(wb_regs_events_i.recall_data);
+    increment_d[COUNTER_WRITEBACKS] = INCREMENT_W'(pipe_regs_events_i.writebacks)
+        + INCREMENT_W'(wb_regs_events_i.writebacks);
+    increment_d[COUNTER_EVICTS] = INCREMENT_W'(pipe_regs_events_i.evicts)
+        + INCREMENT_W'(wb_regs_events_i.evicts);
+    increment_d[COUNTER_ERROR_ANSWERS] = INCREMENT_W'(pipe_regs_events_i.error_answers)
+        + INCREMENT_W'(wb_regs_events_i.error_answers);
+    increment_d[COUNTER_TIMEOUTS] = INCREMENT_W'(pipe_regs_events_i.timeouts)
+        + INCREMENT_W'(wb_regs_events_i.timeouts);
   end
 
   assign counter_clear = write_ok && (apb_paddr_i == RC_REG_COUNTER_CLEAR) && apb_pstrb_i[0]
@@ -363,14 +364,16 @@ module cha_rc_regs
   assign log_pop = pop_armed_q && apb_psel_i && apb_penable_i;
 
   cha_rc_error_log #(
-      .DEPTH (RC_LOG_DEPTH),
-      .LOST_W(LOST_W),
-      .LANES (RC_ERR_LANES)
+      .DEPTH       (RC_LOG_DEPTH),
+      .LOST_W      (LOST_W),
+      .LANES       (RC_ERR_LANES),
+      .LOST_SOURCES(RC_HOMES)
   ) u_error_log (
       .clk         (clk),
       .rst_n       (rst_n),
-      .err_valid_i (err_valid),
-      .err_rec_i   (err_rec),
+      .err_valid_i (err_valid_i),
+      .err_rec_i   (err_rec_i),
+      .lost_i      (home_regs_err_lost_i),
       .pop_i       (log_pop),
       .head_valid_o(log_head_valid),
       .head_o      (log_head),

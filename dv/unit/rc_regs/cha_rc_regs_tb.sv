@@ -30,50 +30,48 @@ module cha_rc_regs_tb;
   logic                                               reset_hold;
   logic                                               fab_in_reset;
   logic            [   RC_REQS_W-1:0]                 reqs;
-  logic            [RC_TIMEOUT_W-1:0]                 miss_timeout;
   logic                                               timeout_tick;
   logic            [    RC_HOMES-1:0]                 regs_home_abort;
   logic            [    RC_HOMES-1:0]                 home_abort;
-  logic            [    RC_HOMES-1:0]                 abort_done;
+  logic            [    RC_HOMES-1:0]                 abort_busy;
+  logic            [    RC_HOMES-1:0]                 err_lost;
   logic            [    RC_HOMES-1:0][   EPOCH_W-1:0] epoch;
   logic            [    RC_HOMES-1:0][RC_LINES_W-1:0] lines_valid;
   cha_rc_events_t                                     pipe_events;
-  cha_rc_events_t                                     miss_events;
   cha_rc_events_t                                     wb_events;
   logic            [RC_ERR_LANES-1:0]                 err_valid;
   cha_rc_err_rec_t [RC_ERR_LANES-1:0]                 err_rec;
 
   cha_rc_regs dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .apb_psel_i           (apb_psel),
-      .apb_penable_i        (apb_penable),
-      .apb_pwrite_i         (apb_pwrite),
-      .apb_paddr_i          (apb_paddr),
-      .apb_pwdata_i         (apb_pwdata),
-      .apb_pstrb_i          (apb_pstrb),
-      .apb_pprot_i          (3'b000),
-      .apb_prdata_o         (apb_prdata),
-      .apb_pready_o         (apb_pready),
-      .apb_pslverr_o        (apb_pslverr),
-      .irq_o                (irq),
-      .regs_cdc_fab_enable  (fab_enable),
-      .cdc_regs_port_ready  (port_ready),
-      .cdc_regs_reset_hold  (reset_hold),
-      .cdc_regs_fab_in_reset(fab_in_reset),
-      .cdc_regs_reqs        (reqs),
-      .regs_all_miss_timeout(miss_timeout),
-      .regs_all_timeout_tick(timeout_tick),
-      .regs_home_abort      (regs_home_abort),
-      .home_abort           (home_abort),
-      .pipe_home_abort_done (abort_done),
-      .home_regs_epoch      (epoch),
-      .pipe_regs_lines_valid(lines_valid),
-      .pipe_regs_events     (pipe_events),
-      .miss_regs_events     (miss_events),
-      .wb_regs_events       (wb_events),
-      .err_valid            (err_valid),
-      .err_rec              (err_rec)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_psel_i             (apb_psel),
+      .apb_penable_i          (apb_penable),
+      .apb_pwrite_i           (apb_pwrite),
+      .apb_paddr_i            (apb_paddr),
+      .apb_pwdata_i           (apb_pwdata),
+      .apb_pstrb_i            (apb_pstrb),
+      .apb_pprot_i            (3'b000),
+      .apb_prdata_o           (apb_prdata),
+      .apb_pready_o           (apb_pready),
+      .apb_pslverr_o          (apb_pslverr),
+      .irq_o                  (irq),
+      .regs_cdc_fab_enable_o  (fab_enable),
+      .cdc_regs_port_ready_i  (port_ready),
+      .cdc_regs_reset_hold_i  (reset_hold),
+      .cdc_regs_fab_in_reset_i(fab_in_reset),
+      .cdc_regs_reqs_i        (reqs),
+      .regs_all_timeout_tick_o(timeout_tick),
+      .regs_home_abort_o      (regs_home_abort),
+      .home_abort_i           (home_abort),
+      .pipe_regs_abort_busy_i (abort_busy),
+      .home_regs_epoch_i      (epoch),
+      .pipe_regs_lines_valid_i(lines_valid),
+      .pipe_regs_events_i     (pipe_events),
+      .wb_regs_events_i       (wb_events),
+      .err_valid_i            (err_valid),
+      .err_rec_i              (err_rec),
+      .home_regs_err_lost_i   (err_lost)
   );
 
   // Count abort pulses and ticks
@@ -163,17 +161,14 @@ module cha_rc_regs_tb;
     return info;
   endfunction
 
-  task automatic pulse_events(input cha_rc_events_t pipe, input cha_rc_events_t miss,
-                              input cha_rc_events_t wb);
+  task automatic pulse_events(input cha_rc_events_t pipe, input cha_rc_events_t wb);
     @(posedge clk);
     #1;
     pipe_events = pipe;
-    miss_events = miss;
     wb_events   = wb;
     @(posedge clk);
     #1;
     pipe_events = '0;
-    miss_events = '0;
     wb_events   = '0;
   endtask
 
@@ -194,11 +189,11 @@ module cha_rc_regs_tb;
     fab_in_reset = 1'b0;
     reqs = '0;
     home_abort = '0;
-    abort_done = '0;
+    abort_busy = '0;
+    err_lost = '0;
     epoch = '0;
     lines_valid = '0;
     pipe_events = '0;
-    miss_events = '0;
     wb_events = '0;
     err_valid = '0;
     err_rec = '0;
@@ -237,7 +232,6 @@ module cha_rc_regs_tb;
     write_reg(RC_REG_MISS_TIMEOUT, 32'hffff_ff0a, 1'b0, 4'h1);
     expect_reg(RC_REG_MISS_TIMEOUT, 32'h0001_000a, "MISS_TIMEOUT after a byte write");
     write_reg(RC_REG_MISS_TIMEOUT, 32'h0000_000a);
-    check(miss_timeout == 24'd10, "MISS_TIMEOUT drives the tables");
     repeat (12) @(posedge clk);
     ticks_before = ticks;
     repeat (200) @(posedge clk);
@@ -260,15 +254,15 @@ module cha_rc_regs_tb;
     #1 home_abort = RC_HOMES'(1);
     @(posedge clk);
     #1 home_abort = '0;
+    abort_busy = RC_HOMES'(1);
     begin
       logic [31:0] status;
       status = 32'h1;
       for (int home = 0; home < RC_HOMES; home++) status[8+2*home+:2] = 2'(home + 1);
       expect_reg(RC_REG_HOME_STATUS, status, "HOME_STATUS while home 0 aborts");
+      expect_reg(RC_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS while home 0 aborts");
       @(posedge clk);
-      #1 abort_done = RC_HOMES'(1);
-      @(posedge clk);
-      #1 abort_done = '0;
+      #1 abort_busy = '0;
       status[0] = 1'b0;
       expect_reg(RC_REG_HOME_STATUS, status, "HOME_STATUS after the abort");
     end
@@ -288,7 +282,7 @@ module cha_rc_regs_tb;
     check(!irq, "interrupt low after the clear");
     events = '0;
     events.timeouts = 3'd2;
-    pulse_events('0, events, '0);
+    pulse_events(events, '0);
     repeat (2) @(posedge clk);
     expect_reg(RC_REG_IRQ_STATUS, 32'h4, "IRQ_STATUS timeout");
     write_reg(RC_REG_IRQ_STATUS, 32'h4);
@@ -298,10 +292,8 @@ module cha_rc_regs_tb;
     write_reg(RC_REG_COUNTER_CLEAR, 32'h1);
     for (int round = 0; round < 3; round++) begin
       cha_rc_events_t pipe;
-      cha_rc_events_t miss;
       cha_rc_events_t wb;
       pipe = '0;
-      miss = '0;
       wb = '0;
       pipe.hit = 1'b1;
       pipe.miss = 1'b1;
@@ -309,10 +301,10 @@ module cha_rc_regs_tb;
       pipe.recall_data = (round != 0);
       wb.writebacks = 3'd2;
       wb.evicts = 3'd1;
-      miss.error_answers = 3'd3;
-      miss.timeouts = 3'd1;
+      pipe.error_answers = 3'd3;
+      pipe.timeouts = 3'd1;
       wb.timeouts = 3'd4;
-      pulse_events(pipe, miss, wb);
+      pulse_events(pipe, wb);
     end
     repeat (2) @(posedge clk);
     expect_reg(RC_REG_COUNTER + 12'h00, 32'd3, "hits");
@@ -375,6 +367,15 @@ module cha_rc_regs_tb;
     write_reg(RC_REG_ERRLOG_POP, 32'h0);
     expect_reg(RC_REG_ERRLOG_STATUS, 32'(expected.size() - RC_LOG_DEPTH) << 16,
                "ERRLOG_STATUS after a pop of the empty log");
+    write_reg(RC_REG_IRQ_STATUS, 32'h3);
+    @(posedge clk);
+    #1 err_lost = '1;
+    @(posedge clk);
+    #1 err_lost = '0;
+    repeat (2) @(posedge clk);
+    expect_reg(RC_REG_ERRLOG_STATUS, 32'(expected.size() - RC_LOG_DEPTH + RC_HOMES) << 16,
+               "ERRLOG_STATUS after records lost at the home ports");
+    expect_reg(RC_REG_IRQ_STATUS, 32'h2, "IRQ_STATUS record lost at the home ports");
 
     $display("rc regs: reset in traffic");
     post_records(RC_ERR_LANES'(3), 3, expected);
