@@ -92,14 +92,14 @@ def read_tables():
 def fields(name, text):
     """The fields of a table cell, as (low, high, phrase); a field starts the cell or a clause."""
     result = []
-    for match in re.finditer(r"(?:^|[,;]\s*)\[([^\]]*)\]\s*([^,;]*)", text):
+    for match in re.finditer(r"(?:^|[,;:]\s*)\[([^\]]*)\]\s*([^,;]*)", text):
         bits = re.fullmatch(r"(\d+)(?::(\d+))?", match.group(1))
         if not bits:
             problem(f"{name} field [{match.group(1)}] unparsed")
             continue
         high = int(bits.group(1))
         low = int(bits.group(2)) if bits.group(2) else high
-        phrase = re.sub(r"\(.*|`", "", match.group(2)).strip()
+        phrase = re.sub(r"\(.*|`|\s*\[[^\]]*\]", "", match.group(2)).strip()
         result.append((low, high, phrase))
     return result
 
@@ -176,41 +176,60 @@ def same(what, *values):
 
 
 # Offsets, in the specification, the header, the package and the decode
-INDEXED = {"LINES_VALID": "home", "COUNTER": "index"}
-counter_rows = [name for name in spec if name.startswith("COUNTER_") and name != "COUNTER_CLEAR"]
-for name, entry in spec.items():
-    if name in counter_rows:
-        continue
-    if name in INDEXED:
-        same(f"offset of {name} (spec, header, package)", entry["offset"],
-             header_value(f"CHA_RC_{name}_BASE"), header_value(f"CHA_RC_{name}_OFFSET", 0),
-             pkg_offsets.get(name, "missing"))
-        same(f"stride of {name} (spec, header)", entry["stride"] or "missing",
-             header_value(f"CHA_RC_{name}_OFFSET", 1) - header_value(f"CHA_RC_{name}_OFFSET", 0))
-    else:
-        same(f"offset of {name} (spec, header, package)", entry["offset"],
-             header_value(f"CHA_RC_{name}_OFFSET"), pkg_offsets.get(name, "missing"))
-    if name not in rtl_decoded:
-        problem(f"the register decode has no RC_REG_{name}")
-for name in pkg_offsets:
-    if name not in spec and not (name == "COUNTER" and counter_rows):
-        problem(f"the package has RC_REG_{name}, which the specification does not list")
-
-# Counters: the order of the event fields, in the header, the decode and the specification
+# A register of each home is a row per home (LINES_VALID0), and each counter is a row named after
+# its event, at the counter block's base plus 4 times the event's place in cha_rc_events_t.
 COUNTER_NAMES = {"hit": "HITS", "miss": "MISSES", "recall": "RECALLS",
                  "recall_data": "RECALL_DATA", "writebacks": "WRITEBACKS", "evicts": "EVICTS",
                  "error_answers": "ERROR_ANSWERS", "timeouts": "TIMEOUTS"}
+PER_HOME = ("LINES_VALID",)
+home_count = sizes.get("RC_HOMES", 0)
+base_name = {}
+for name, entry in spec.items():
+    indexed = re.fullmatch(r"(" + "|".join(PER_HOME) + r")(\d+)", name)
+    if indexed:
+        block, home = indexed.group(1), int(indexed.group(2))
+        base_name[name] = block
+        same(f"offset of {name} (spec, header, package)", entry["offset"],
+             header_value(f"CHA_RC_{block}_OFFSET", home),
+             pkg_offsets[block] + 4 * home if block in pkg_offsets else "missing")
+        if block not in rtl_decoded:
+            problem(f"the register decode has no RC_REG_{block}")
+    elif name in COUNTER_NAMES.values():
+        base_name[name] = "COUNTER"
+        index = header_value(f"CHA_RC_COUNTER_{name}")
+        same(f"offset of {name} (spec, header, package)", entry["offset"],
+             header_value("CHA_RC_COUNTER_OFFSET", index or 0),
+             pkg_offsets["COUNTER"] + 4 * (index or 0) if "COUNTER" in pkg_offsets else "missing")
+    else:
+        base_name[name] = name
+        same(f"offset of {name} (spec, header, package)", entry["offset"],
+             header_value(f"CHA_RC_{name}_OFFSET"), pkg_offsets.get(name, "missing"))
+        if name not in rtl_decoded:
+            problem(f"the register decode has no RC_REG_{name}")
+for block in PER_HOME:
+    for home in range(home_count):
+        if f"{block}{home}" not in spec:
+            problem(f"the specification has no {block}{home}")
+same("LINES_VALID base (header, package)", header_value("CHA_RC_LINES_VALID_BASE"),
+     pkg_offsets.get("LINES_VALID", "missing"))
+same("counter base (header, package)", header_value("CHA_RC_COUNTER_BASE"),
+     pkg_offsets.get("COUNTER", "missing"))
+if "COUNTER" not in rtl_decoded:
+    problem("the register decode has no RC_REG_COUNTER")
+for name in pkg_offsets:
+    if name not in base_name.values():
+        problem(f"the package has RC_REG_{name}, which the specification does not list")
+
+# Counters: the order of the event fields, in the header, the decode and the specification
 for order, field in enumerate(event_fields):
     counter = COUNTER_NAMES.get(field)
     if counter is None:
         problem(f"event field {field} has no counter name")
         continue
+    if counter not in spec:
+        problem(f"the specification has no counter {counter}")
     same(f"counter {counter} index (events, header, RTL)", order,
          header_value(f"CHA_RC_COUNTER_{counter}"), int(rtl.get(f"COUNTER_{counter}", -1)))
-    if counter_rows:
-        row = spec.get(f"COUNTER_{counter}")
-        same(f"offset of COUNTER_{counter} (spec, header)", row["offset"] if row else "missing",
-             header_value("CHA_RC_COUNTER_OFFSET", order))
 same("counters (header, package)", header_value("CHA_RC_COUNTERS"), sizes.get("RC_COUNTERS"))
 
 # Sizes and reset values
@@ -225,68 +244,61 @@ for name, entry in spec.items():
     if entry["access"] in ("RW", "RO", "W1C") and entry["reset"] is None:
         problem(f"{name} is {entry['access']} and has no reset value")
 
-# Fields: a phrase of the specification names a header define of the register
-ALIASES = {
-    "records held": "COUNT", "records lost": "LOST", "lost": "LOST",
-    "error log record lost": "RECORD_LOST", "record lost": "RECORD_LOST",
-    "error log record": "RECORD", "abort done": "ABORT_DONE", "abort busy": "ABORT_BUSY",
-    "abort": "ABORT", "clear": "ALL", "epoch": "EPOCH", "the epoch": "EPOCH",
+# Fields: the words of the specification name a header define
+FIELD_DEFINES = {
+    ("FAB_CTRL", "accelerator port enable"): "CHA_RC_FAB_CTRL_ENABLE",
+    ("FAB_STATUS", "request ready open at the crossing"): "CHA_RC_FAB_STATUS_PORT_READY",
+    ("FAB_STATUS", "held after a fabric reset"): "CHA_RC_FAB_STATUS_RESET_HOLD",
+    ("FAB_STATUS", "fabric side in reset"): "CHA_RC_FAB_STATUS_FAB_IN_RESET",
+    ("FAB_STATUS", "requests in the cache"): "CHA_RC_FAB_STATUS_REQS_MASK",
+    ("MISS_TIMEOUT", "entry timeout period in cycles"): "CHA_RC_MISS_TIMEOUT_MASK",
+    ("HOME_CMD", "abort home"): "CHA_RC_HOME_CMD_ABORT",
+    ("HOME_STATUS", "abort in progress per home"): "CHA_RC_HOME_STATUS_ABORT_BUSY",
+    ("HOME_STATUS", "epoch of each home"): "CHA_RC_HOME_STATUS_EPOCH_MASK",
+    ("IRQ_STATUS", "error logged"): "CHA_RC_IRQ_RECORD",
+    ("IRQ_STATUS", "log overflow"): "CHA_RC_IRQ_RECORD_LOST",
+    ("IRQ_STATUS", "entry timeout"): "CHA_RC_IRQ_TIMEOUT",
+    ("IRQ_STATUS", "abort done per home"): "CHA_RC_IRQ_ABORT_DONE",
+    ("LINES_VALID", "valid lines of home"): "CHA_RC_LINES_VALID_MASK",
+    ("ERRLOG_INFO", "valid"): "CHA_RC_ERRLOG_INFO_VALID",
+    ("ERRLOG_INFO", "code"): "CHA_RC_ERRLOG_INFO_CODE_MASK",
+    ("ERRLOG_INFO", "home"): "CHA_RC_ERRLOG_INFO_HOME_MASK",
+    ("ERRLOG_INFO", "id"): "CHA_RC_ERRLOG_INFO_ID_MASK",
+    ("ERRLOG_ADDR_HI", "head record line byte address"): "CHA_RC_ERRLOG_ADDR_HI_MASK",
+    ("ERRLOG_STATUS", "records held"): "CHA_RC_ERRLOG_STATUS_COUNT_MASK",
+    ("ERRLOG_STATUS", "records lost because the log was full"): "CHA_RC_ERRLOG_STATUS_LOST_MASK",
+    ("COUNTER_CLEAR", "clear every counter"): "CHA_RC_COUNTER_CLEAR_ALL",
 }
 
-
-def field_name(phrase):
-    words = phrase.split()
-    if words and re.fullmatch(r"[A-Z][A-Z0-9_]*", words[0]):
-        return words[0]
-    lowered = " ".join(words).lower()
-    for alias in sorted(ALIASES, key=len, reverse=True):
-        if lowered == alias or lowered.startswith(alias + " "):
-            return ALIASES[alias]
-    return "_".join(re.findall(r"[a-z0-9]+", lowered)).upper()
-
-
-def field_define(register, name):
-    """The header define of one field, as (kind, define): bit, mask or a per-home form."""
-    prefix = "CHA_RC_IRQ" if register in ("IRQ_STATUS", "IRQ_ENABLE") else f"CHA_RC_{register}"
-    for candidate, kind in ((f"{prefix}_{name}", "bit"), (f"{prefix}_{name}_MASK", "mask")):
-        if candidate in header:
-            return kind, candidate
-    return None, None
-
-
-home_count = sizes.get("RC_HOMES", 0)
 irq_bits = 0
 for register, entry in spec.items():
-    parsed = fields(register, entry["fields"])
-    for low, high, phrase in parsed:
+    block = base_name.get(register, register)
+    for low, high, phrase in fields(register, entry["fields"]):
         if register == "IRQ_STATUS":
             irq_bits |= mask(low, high)
         if (low, high) == (0, 31):
             continue
-        name = field_name(phrase)
-        kind, define = field_define(register, name)
-        if define is None and len(parsed) == 1:
-            kind, define = "mask", f"CHA_RC_{register}_MASK"
-            if define not in header:
-                define = None
+        words = re.sub(r"\s+\d+$", "", phrase) if block != register else phrase
+        define = FIELD_DEFINES.get((block, words))
         if define is None:
             problem(f"{register} field [{high}:{low}] {phrase!r} has no header define")
             continue
-        per_home = header[define][0] is not None
+        per_home = header.get(define, (None, ""))[0] is not None
         value = header_value(define, 0)
         if value is None:
             continue
         if per_home:
             width = bin(value).count("1")
-            same(f"{register} {name} low bit (spec, header)", low, value.bit_length() - width)
-            same(f"{register} {name} width (spec, homes)", high - low + 1, width * home_count)
+            same(f"{register} {words} low bit (spec, header)", low, value.bit_length() - width)
+            same(f"{register} {words} width (spec, homes)", high - low + 1, width * home_count)
         else:
-            same(f"{register} {name} bits (spec, header)", mask(low, high), value)
-            if kind == "mask" and f"{define[:-5]}_SHIFT" in header:
-                same(f"{register} {name} shift (spec, header)", low,
-                     header_value(f"{define[:-5]}_SHIFT"))
+            same(f"{register} {words} bits (spec, header)", mask(low, high), value)
+        if define.endswith("_MASK") and f"{define[:-5]}_SHIFT" in header:
+            same(f"{register} {words} shift (spec, header)", low,
+                 header_value(f"{define[:-5]}_SHIFT", 0))
 if "IRQ_STATUS" in spec:
     same("IRQ_ALL (spec, header)", irq_bits, header_value("CHA_RC_IRQ_ALL"))
+checked.add("CHA_RC_HOME_STATUS_EPOCH_SHIFT")
 
 # Bit positions of the decode
 same("IRQ record bit (header, RTL)", header_value("CHA_RC_IRQ_RECORD"),
