@@ -45,19 +45,19 @@ cache.
      - out, in
      - ``fab_clk``
      - accelerator responses
-   * - ``cdc_pipe_req_valid``, ``pipe_cdc_req_ready``, ``cdc_pipe_req``
+   * - ``cdc_pipe_req_valid_o``, ``pipe_cdc_req_ready_i``, ``cdc_pipe_req_o``
      - out, in
      - ``clk``
      - head of the request FIFO, taken by the pipeline
-   * - ``pipe_cdc_rsp_valid``, ``pipe_cdc_rsp``
+   * - ``pipe_cdc_rsp_valid_i``, ``pipe_cdc_rsp_i``
      - in
      - ``clk``
      - one response a cycle, always taken
-   * - ``regs_cdc_fab_enable``
+   * - ``regs_cdc_fab_enable_i``
      - in
      - ``clk``
      - ``FAB_CTRL`` ENABLE
-   * - ``cdc_regs_port_ready``, ``cdc_regs_reset_hold``, ``cdc_regs_fab_in_reset``, ``cdc_regs_reqs``
+   * - ``cdc_regs_port_ready_o``, ``cdc_regs_reset_hold_o``, ``cdc_regs_fab_in_reset_o``, ``cdc_regs_reqs_o``
      - out
      - ``clk``
      - ``FAB_STATUS`` fields
@@ -66,13 +66,13 @@ Normal operation
 ~~~~~~~~~~~~~~~~
 
 The port accepts a request while it is open, enabled and the request FIFO is
-not full. ``FAB_CTRL`` ENABLE reaches the fabric side through ``cha_sync`` and a
-register, so the port closes within 4 fabric cycles of the write. The core
+not full. ``FAB_CTRL`` ENABLE reaches the fabric side through ``cha_sync``, so
+the port closes within 3 fabric cycles of the write. The core
 counts the requests it holds (``REQS``): one more for each request the
 pipeline takes from the FIFO and one less for each response the pipeline
 writes, dropped or not. ``PORT_READY`` is the fabric side's ready state seen on
-``clk``, held one cycle longer and held while a request it accepted waits in
-the FIFO. To stop the port, you clear ENABLE and wait until ``PORT_READY`` and
+``clk``, through a register and ``cha_sync``, held one cycle longer and held
+while a request it accepted waits in the FIFO. To stop the port, you clear ENABLE and wait until ``PORT_READY`` and
 ``REQS`` both read 0. No request of the accelerator is then in the cache.
 
 The figures below were measured by ``make unit UNIT=cha_rc_cdc_tb`` with the
@@ -91,7 +91,7 @@ fabric clock at the home clock and a different phase.
    * - response from the pipeline to valid at the port, alone
      - 5 fabric cycles
    * - end of a fabric reset to the first accepted request, nothing in the core
-     - 9 fabric cycles
+     - 7 or 8 fabric cycles
 
 Resets
 ~~~~~~
@@ -143,9 +143,9 @@ response of the old accelerator reaches it. The handshake runs as follows.
    in reset, the fabric side reports itself out of reset (its alive flag through
    ``cha_sync``), ``REQS`` is 0, and the response buffer and both FIFOs are
    empty. The open flag sets in that cycle.
-#. The open flag reaches the fabric through ``cha_sync`` and opens the port a
-   cycle later, so a request presented from the first cycle after the reset is
-   accepted then.
+#. The open flag reaches the fabric through ``cha_sync`` within 3 fabric cycles
+   and opens the port, so a request presented from the first cycle after the
+   reset is accepted then.
 
 The fabric reset does not reset the FIFO pointers. A pointer that jumped to 0
 would change several Gray bits at once, which the other side cannot tell from
@@ -190,7 +190,8 @@ has exactly one request of its tag in the core.
 The unit testbench ``cha_rc_cdc_tb`` runs random traffic against a model of the
 pipeline and the accelerator with backpressure on both sides, and checks
 every request at the pipeline against the one sent and every response against
-its request. It passed the cases below at the product size with seeds 1 to 6.
+its request. It passed the cases below at the product size with seeds 1 to 6,
+and with seed 1 in Verilator as well as in the simulator.
 At the formal size its rate check and the set-up checks of the reset cases
 fail, because four tags cannot carry one request a cycle or fill the response
 buffer, and no assertion fails.
@@ -254,41 +255,41 @@ the bytes whose ``PSTRB`` bit is set.
    * - Signal
      - Dir
      - Description
-   * - ``regs_cdc_fab_enable``
+   * - ``regs_cdc_fab_enable_o``
      - out
      - ``FAB_CTRL`` ENABLE
-   * - ``cdc_regs_*``
+   * - ``cdc_regs_*_i``
      - in
      - ``FAB_STATUS`` fields from the crossing
-   * - ``regs_all_miss_timeout``
-     - out
-     - ``MISS_TIMEOUT``
-   * - ``regs_all_timeout_tick``
+   * - ``regs_all_timeout_tick_o``
      - out
      - one-cycle pulse every ``MISS_TIMEOUT`` cycles, none while it is 0
-   * - ``regs_home_abort``
+   * - ``regs_home_abort_o``
      - out
      - pulse per home in the access cycle of a ``HOME_CMD`` write with ``PSTRB[0]`` set
-   * - ``home_abort``, ``pipe_home_abort_done``
+   * - ``home_abort_i``, ``pipe_regs_abort_busy_i``
      - in
-     - abort of a home and its completion, per home
-   * - ``home_regs_epoch``
+     - abort of a home, and the pipeline's level while it ends the home's entries
+   * - ``home_regs_epoch_i``
      - in
      - epoch of each home
-   * - ``pipe_regs_lines_valid``
+   * - ``pipe_regs_lines_valid_i``
      - in
      - valid lines of each home's quarter
-   * - ``pipe_regs_events``, ``miss_regs_events``, ``wb_regs_events``
+   * - ``pipe_regs_events_i``, ``wb_regs_events_i``
      - in
-     - counter events of each unit
-   * - ``err_valid``, ``err_rec``
+     - counter events of the pipeline with its miss table, and of the writeback table
+   * - ``err_valid_i``, ``err_rec_i``
      - in
      - error records, one lane a source
+   * - ``home_regs_err_lost_i``
+     - in
+     - a record that a home port could not queue, per home
 
-``ABORT_BUSY`` of a home sets with ``home_abort`` and clears with
-``pipe_home_abort_done``. An abort in the same cycle as the completion of an
-earlier one keeps the home busy. The completion also sets the home's abort
-done bit in ``IRQ_STATUS``.
+``ABORT_BUSY`` of a home is a register of the abort pulse or the pipeline's
+busy level, because that level starts a cycle after the abort. It reads 1 from
+the cycle after the abort until the cycle after the level falls, and the fall
+sets the home's abort done bit in ``IRQ_STATUS``.
 
 The tick counter restarts after every tick. When you write a smaller
 ``MISS_TIMEOUT``, the next tick comes at most that many cycles later. An entry
@@ -298,8 +299,8 @@ two timeouts after it started.
 The counters add the events of the three units in a register stage and count
 them a cycle later, saturating at 0xFFFFFFFF. A ``COUNTER_CLEAR`` write drops
 every event before its access cycle and keeps those of that cycle. The
-timeout bit of ``IRQ_STATUS`` sets in the cycle that the timeout events are
-counted.
+timeout bit of ``IRQ_STATUS`` is set from the unregistered sum, so the
+interrupt follows a timeout within 2 cycles.
 
 A status bit is set by its event and cleared by writing 1 to it, and an event
 in the same cycle as the clearing write leaves the bit set. ``irq_o`` is
@@ -311,7 +312,8 @@ next cycle in lane order: the home ports first, then the miss table of each
 home, the writeback table of each home and the pipeline. When the log has room
 for fewer records than arrive, the first ones in that order are stored, and
 the rest add to the lost count in ``ERRLOG_STATUS``, which saturates at
-0xFFFF. A record that enters sets ``IRQ_STATUS`` bit 0, and a lost one sets bit
+0xFFFF. A record that a home port could not queue on its way to the log adds to
+the lost count in the same way. A record that enters sets ``IRQ_STATUS`` bit 0, and a lost one sets bit
 1. ``ERRLOG_ADDR_LO`` and ``ERRLOG_ADDR_HI`` give the byte address of the
 record's line, with bits [5:0] zero. Any write to ``ERRLOG_POP`` removes the
 oldest record, and a write to an empty log does nothing.
@@ -323,5 +325,5 @@ enabled status, the tick period, counters that only grow between clears, and
 the error log against a reference log. The unit testbench ``cha_rc_regs_tb``
 (``make unit UNIT=cha_rc_regs_tb``) checks reset values, byte strobes, every
 ``PSLVERR`` case, write-only reads, the tick, aborts, interrupts, counters,
-lines valid and the error log with lost records, at both sizes. It passed 313
-checks at the product size and 304 at the formal size with seed 1.
+lines valid and the error log with lost records, at both sizes. It passed 323
+checks at the product size and 314 at the formal size with seed 1.
