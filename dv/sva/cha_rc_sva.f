@@ -1,2 +1,4 @@
 dv/sva/cha_rc_cdc_checker.sv
 dv/sva/cha_rc_regs_checker.sv
+dv/sva/cha_rc_wb_checker.sv
+dv/sva/cha_rc_home_checker.sv
