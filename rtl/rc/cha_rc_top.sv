@@ -90,7 +90,10 @@ module cha_rc_top
   // Pipeline and writeback table
   logic                                                     wb_pipe_reserve_ok;
   logic                                                     pipe_wb_reserve;
+  // The release count carries every release, and the pipeline's release flag only repeats it
+  // verilator lint_off UNUSEDSIGNAL
   logic                                                     pipe_wb_release;
+  // verilator lint_on UNUSEDSIGNAL
   logic                  [     RC_MISS_W:0]                 pipe_wb_release_count;
   cha_line_t                                                pipe_wb_lookup_line;
   logic                                                     wb_pipe_lookup_hit;
@@ -216,7 +219,7 @@ module cha_rc_top
       .rst_n                     (rst_n),
       .wb_pipe_reserve_ok_o      (wb_pipe_reserve_ok),
       .pipe_wb_reserve_i         (pipe_wb_reserve),
-      .pipe_wb_release_i         (pipe_wb_release),
+      .pipe_wb_release_i         (1'b0),
       .pipe_wb_release_count_i   (pipe_wb_release_count),
       .pipe_wb_lookup_line_i     (pipe_wb_lookup_line),
       .wb_pipe_lookup_hit_o      (wb_pipe_lookup_hit),
