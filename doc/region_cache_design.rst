@@ -132,8 +132,8 @@ response of the old accelerator reaches it. The handshake runs as follows.
 #. ``fab_rst_n`` falls. The port's reset asserts at once, so ``acc_req_ready_o``
    and ``acc_rsp_valid_o`` fall in the same instant, and the open flag of the
    core clears.
-#. Within 4 home cycles the core sees the fabric in reset (``FAB_IN_RESET``) and
-   enters the hold (``RESET_HOLD``). While held, the core pops and discards the
+#. Within 3 home cycles the core sees the fabric in reset (``FAB_IN_RESET``), and
+   it enters the hold (``RESET_HOLD``) a cycle later. While held, the core pops and discards the
    request FIFO one entry a cycle, empties the response buffer and drops every
    response of the pipeline. A request already offered to the pipeline stays
    offered until it is taken, which keeps the valid and ready rules, and its
