@@ -62,7 +62,10 @@ module cha_rc_wb_checker
     logic freed;
 
     assign shadow_home[e] = rc_line_home(shadow_line_q[e]);
-    assign alloc = pipe_wb_victim_valid_i && (alloc_entry == cha_rc_wb_idx_t'(e));
+    assign alloc = pipe_wb_victim_valid_i && (alloc_entry == cha_rc_wb_idx_t'(e))
+        && !home_abort_i[rc_line_home(
+        pipe_wb_victim_i.line
+    )];
     assign dropped = busy_q[e] && home_abort_i[shadow_home[e]];
     assign recalled = pipe_wb_recall_valid_i && (pipe_wb_recall_entry_i == cha_rc_wb_idx_t'(e));
     assign freed = wb_miss_free_valid_o && (wb_miss_free_entry_o == cha_rc_wb_idx_t'(e));
@@ -180,13 +183,13 @@ module cha_rc_wb_checker
 
     a_data_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      wb_home_data_valid_o[h] && !home_wb_data_ready_i[h] |=>
+      wb_home_data_valid_o[h] && !home_wb_data_ready_i[h] && !home_abort_i[h] |=>
         home_abort_i[h] || (wb_home_data_valid_o[h] && $stable(
         wb_home_data_o[h]
     )));
 
     a_out_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) wb_home_data_valid_o[h] == out_valid_q[h]);
+    assert property (@(posedge clk) disable iff (!rst_n) wb_home_data_valid_o[h] == (out_valid_q[h] && !home_abort_i[h]));
 
     a_err_home :
     assert property (@(posedge clk) disable iff (!rst_n)

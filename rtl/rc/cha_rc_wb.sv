@@ -76,6 +76,7 @@ module cha_rc_wb
   logic            [    COUNT_W-1:0]               reserved_q;
   logic            [    COUNT_W-1:0]               free_count;
   logic            [    COUNT_W-1:0]               release_total;
+  logic                                            victim_take;
   logic            [      RC_WB-1:0]               alloc_onehot;
   cha_rc_wb_idx_t                                  alloc_entry;
 
@@ -155,7 +156,9 @@ module cha_rc_wb
     end
   end
 
-  assign release_total = COUNT_W'(pipe_wb_release_i) + COUNT_W'(pipe_wb_release_count_i);
+  // Releases come as a count, or as a single pulse with the count left at zero
+  assign release_total = (pipe_wb_release_count_i != '0) ? COUNT_W'(pipe_wb_release_count_i)
+      : COUNT_W'(pipe_wb_release_i);
   assign wb_pipe_reserve_ok_o = (free_count > reserved_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,6 +170,9 @@ module cha_rc_wb
     end
   end
 
+  // Take a victim unless its home aborts in the same cycle
+  assign victim_take = pipe_wb_victim_valid_i && !home_abort_i[rc_line_home(pipe_wb_victim_i.line)];
+
   // Pick the lowest free entry for a victim
   always_comb begin
     alloc_onehot = '0;
@@ -174,7 +180,7 @@ module cha_rc_wb
     for (int e = RC_WB - 1; e >= 0; e--) begin
       if (!entry_valid[e]) begin
         alloc_onehot = '0;
-        alloc_onehot[e] = pipe_wb_victim_valid_i;
+        alloc_onehot[e] = victim_take;
         alloc_entry = cha_rc_wb_idx_t'(e);
       end
     end
@@ -256,7 +262,10 @@ module cha_rc_wb
         && (entry_home[rsp_entry[h]] == cha_rc_home_t'(h))
         && ((home_tbl_rsp_i[h].opcode == RSP_COMP) || (home_tbl_rsp_i[h].opcode == RSP_COMP_DATAREQ));
     assign rsp_error_answer[h] = rsp_expected[h] && home_tbl_rsp_i[h].error;
-    assign rsp_unexpected[h] = rsp_table_hit[h] && !rsp_expected[h];
+    // A data request for an evict is served, with every word poisoned, and logged
+    assign rsp_unexpected[h] = rsp_table_hit[h] && (!rsp_expected[h]
+        || (!home_tbl_rsp_i[h].error && (home_tbl_rsp_i[h].opcode == RSP_COMP_DATAREQ)
+        && !dirty_q[rsp_entry[h]]));
   end
 
   always_comb begin
@@ -307,7 +316,7 @@ module cha_rc_wb
       .rd_en_i  (ram_rd_en),
       .rd_addr_i(ram_rd_addr),
       .rd_data_o(ram_rd_data),
-      .wr_en_i  (pipe_wb_victim_valid_i),
+      .wr_en_i  (victim_take),
       .wr_addr_i(alloc_entry),
       .wr_data_i(pipe_wb_victim_i.line_data),
       .wr_mask_i('1)
@@ -351,17 +360,18 @@ module cha_rc_wb
       if (out_load) begin
         out_data_q[h].trk_id <= trk_q[data_read_entry_q];
         out_data_q[h].line_data <= cha_rc_line_data_t'(ram_rd_data);
+        if (!dirty_q[data_read_entry_q]) out_data_q[h].line_data.poison <= '1;
       end
     end
 
-    assign wb_home_data_valid_o[h] = out_valid_q[h];
+    assign wb_home_data_valid_o[h] = out_valid_q[h] && !home_abort_i[h];
     assign wb_home_data_o[h] = out_data_q[h];
   end
 
   always_comb begin
     entry_taken = '0;
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
-      if (out_valid_q[h] && home_wb_data_ready_i[h]) entry_taken[out_entry_q[h]] = 1'b1;
+      if (wb_home_data_valid_o[h] && home_wb_data_ready_i[h]) entry_taken[out_entry_q[h]] = 1'b1;
     end
   end
 
