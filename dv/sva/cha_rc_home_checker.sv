@@ -24,6 +24,7 @@ module cha_rc_home_checker
     input cha_rsp_t                      rsp_out_o,
     input logic                          dat_in_valid_i,
     input logic                          dat_in_ready_o,
+    input cha_dat_t                      dat_in_i,
     input logic                          dat_out_valid_o,
     input logic                          dat_out_ready_i,
     input cha_dat_t                      dat_out_o,
@@ -130,6 +131,19 @@ module cha_rc_home_checker
 
   a_beat_byte_en :
   assert property (@(posedge clk) disable iff (!rst_n) dat_out_valid_o |-> (dat_out_o.byte_en == '1));
+
+  // Valid and ready from the home
+  a_snp_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_valid_i && !snp_ready_o |=> snp_valid_i && $stable(
+      snp_i
+  ));
+
+  a_dat_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_in_valid_i && !dat_in_ready_o |=> dat_in_valid_i && $stable(
+      dat_in_i
+  ));
 
   // Recalls are taken whenever the queue has room
   a_snp_ready :
