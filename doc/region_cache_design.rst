@@ -218,17 +218,525 @@ buffer, and no assertion fails.
 Pipeline
 --------
 
+``cha_rc_pipe`` takes one operation a cycle through four stages. It holds the
+operation pick (``cha_rc_pipe_pick``), the arrays (``cha_rc_arrays``) and the
+miss table (``cha_rc_miss``), so you connect only ``cha_rc_pipe`` at the top. Line
+state and pseudo-LRU bits are flops, read in S1 and written at the end of S1, so
+every operation decides on the state that all operations ahead of it left. Data
+moves later, in S2 and S3, and never changes a decision.
+
+.. list-table:: Stages
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - Work
+   * - S0
+     - Picks one operation and reads its set's tags. A new request's byte enables
+       and data are written into the per-tag store here, and a waiting request's
+       payload and a fill's two beats are read here.
+   * - S1
+     - Compares the tags with the valid bits, looks up the miss table's line CAM,
+       the parked-request CAM and the writeback table, decides, and writes line
+       state, pseudo-LRU and, for a fill, the tag. The miss table's lists change
+       at the end of S1.
+   * - S2
+     - Reads or writes the data and poison macros. A recall that found a
+       writeback entry gets that entry's data.
+   * - S3
+     - Merges a partial store and writes it back, writes a fill whose victim was
+       read in S2, and sends the accelerator response, the recall answer and the
+       victim.
+
+S0 picks in this order: a pending abort, then fills and recalls, which take turns
+when both wait, then replays and error responses of waiting requests, then the
+retry of the oldest parked request, and new accelerator requests last. A recall
+whose line belongs to a miss entry that has acknowledged its grant but not yet
+filled is not taken. That entry's fill is picked instead, and the recall is
+taken in a later cycle against the installed line.
+
+.. list-table:: Operations
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Operation
+     - Decision in S1
+     - Data and outputs
+   * - New request
+     - Parks behind a parked request of its line. Otherwise joins the line's miss
+       entry, hits, allocates a miss entry, or parks when no entry is free or
+       other requests are parked.
+     - Load hit reads its macro in S2 and responds in S3. A full-beat store
+       writes in S2. A partial store reads in S2 and writes the merged beat in
+       S3. A store without enabled bytes touches no macro.
+   * - Retry
+     - As a new request, without the parking rules. It stays at the head of the
+       parked list when no entry is free.
+     - As a new request.
+   * - Fill
+     - Takes an invalid way, otherwise the pseudo-LRU way. Writes the tag, sets
+       the line valid (dirty if the oldest waiter is a store with enabled
+       bytes), completes the oldest waiter and hands the others to replay.
+     - Writes both beats in S2, or in S3 after reading a dirty victim in S2.
+       The victim goes to the writeback table in S3, or the reservation is given
+       back when the way was invalid.
+   * - Replay
+     - Hits and completes, or misses again and turns its entry back into a miss.
+       A replay whose entry has already missed again stays in the list.
+     - As a new request.
+   * - Error response
+     - Removes the oldest waiter of an entry ended by an error answer or an
+       abort.
+     - Responds with ``error`` set and data zero.
+   * - Recall
+     - Invalidates a hit. Otherwise a writeback entry of the line is told of the
+       recall.
+     - Answers with data for a dirty hit and a writeback entry, without data
+       otherwise, in S3.
+   * - Abort
+     - Clears the valid bits of the home's quarter and ends the home's miss
+       entries.
+     - None.
+
+Hazards and stalls
+~~~~~~~~~~~~~~~~~~
+
+Only S1 stalls. S2 and S3 always move, and responses are always taken by the
+crossing's response buffer, so a slow or stopped fabric never stops the
+pipeline. The rules are:
+
+* A fill writes its tag in S1 while the next operation reads its set in S0. The
+  next operation then uses the fill's tag row, which is kept in a bypass register,
+  so no slot is lost.
+* An operation waits in S1 for one cycle when it would use in S2 a data macro
+  (way and beat) that the operation in S2 writes in S3. Those writes are partial
+  stores and fills behind a dirty victim. Loads and full-beat stores cause no
+  stall.
+* A request, replay or recall waits in S1 while its line is the victim of a fill
+  in S2 or S3, which has left the array but is not yet in the writeback table.
+  The wait is at most two cycles.
+* S0 picks nothing in the cycle in which an abort is in S1.
+
+Ordering
+~~~~~~~~
+
+Requests to one line complete in the order S1 sees them. A request that meets a
+miss entry of its line joins the end of the entry's list. The fill completes the
+oldest waiter and leaves the entry in the CAM in a replay state until the rest
+have replayed, so a newer request to the line joins behind them. A replay that
+misses again, because a recall or a victim took the line, turns its own entry
+back into a miss, with the rest of the list still behind it. Every fill
+therefore completes one request, and a replay never needs a free entry.
+
+A new request that misses when no entry is free, or while other requests are
+parked, goes to the parked list. A new request whose line matches a parked
+request parks too, whatever it would have done, so it cannot pass the parked
+one. The oldest parked request is retried when an entry is free, one at a time,
+ahead of new requests. Hits to other lines go on while requests are parked.
+
+Abort
+~~~~~
+
+``home_abort_i[h]`` leaves a pending abort that S0 picks first. In S1 the abort
+clears the valid and dirty bits of every set of home h and turns every miss
+entry of home h into an error entry, whose waiters then get error responses in
+order. Operations of home h that were in S0 to S3 when the abort arrived still
+respond to the accelerator, but send no recall answer and no victim, and the
+victim's reservation is given back. ``pipe_regs_abort_busy_o[h]`` stays high until
+the last error response of home h has left S3.
+
+Throughput and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Slots of the streaming targets
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stream
+     - Slots a line
+     - Lines a cycle
+   * - Load misses, one beat a line
+     - 2 (request, fill)
+     - 0.5 by slots, 0.355 by 32 entries over 90 cycles
+   * - Load misses, both beats a line
+     - 4 (two requests, fill, replay)
+     - 0.25 by slots
+   * - Load and full-beat store hits
+     - 1
+     - 1
+
+The second stream meets its target only with no stall. A load stream makes none,
+because its victims are clean and no S3 write is pending.
+
+.. list-table:: Latencies in home cycles
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - Load hit, S0 to the response
+     - 3
+   * - Miss allocated in S1 to the read-own offered to the home unit
+     - 1, with a writeback reservation free
+   * - Second grant beat taken to the acknowledge offered
+     - 1
+   * - Recall taken to its answer
+     - 3, plus one a stall
+
 Arrays
 ------
+
+``cha_rc_arrays`` holds the tag, data and poison arrays and the line state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Array
+     - Organization
+     - Access
+   * - Tags
+     - ``cha_ram_1r1w``, one row per set with the tags of all ways
+     - Read in S0, written by a fill in S1 with a mask on the fill's way
+   * - Data
+     - One ``cha_ram_1rw`` per way and beat, ``RC_SETS`` by 256 bits (16 macros)
+     - One access per macro a cycle, from S2 or, for a merge or a fill behind a
+       dirty victim, from S3
+   * - Poison
+     - One ``cha_ram_1rw`` per way and beat, 4 bits a set, beside each data macro
+     - With its data macro
+   * - Valid, dirty
+     - Flops, one bit per line
+     - Read in S1, written at the end of S1, cleared for a home's quarter at once
+   * - Pseudo-LRU
+     - Flops, a tree of ``RC_WAYS - 1`` bits per set
+     - Read in S1, written at the end of S1
+   * - Lines valid
+     - A counter per home
+     - Up by a fill into an invalid way, down by a recall, zero at an abort
+
+The data macros have no write mask, so a partial store reads its beat in S2 and
+writes the merged beat in S3. Poison is kept per 64-bit word. A store clears
+the poison of every word it writes whole and keeps it otherwise, a fill stores
+the grant's poison, and loads, recalls and victims carry it out.
+
+``cha_ram_1rw`` maps an array to ``fakeram7_256x256`` macros when
+``CHA_RAM_MACROS`` is defined, the array has more than 4,096 bits, and both
+its depth and width are multiples of 256. Other arrays are flops. Read data stays
+valid until the next read of the same array.
 
 Miss table
 ----------
 
+``cha_rc_miss`` holds ``RC_MISS`` entries, one per line with a read-own waiting,
+out or filling, together with the per-tag request store (``cha_rc_miss_tags``)
+and the fill buffer (``cha_rc_miss_fill``).
+
+.. list-table:: Entry states
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Meaning
+   * - Miss
+     - Waits for a writeback reservation, for the line to leave the writeback
+       table, for the home unit to send the read-own, for both beats and for the
+       acknowledge to be taken. Then its fill can be picked.
+   * - Replay
+     - The line is installed and the waiters behind the oldest are replaying.
+       The entry stays in the line CAM until its list is empty.
+   * - Error
+     - Ended by an error answer or an abort. The entry has left the line CAM and
+       its waiters get error responses in order.
+
+Every accepted request keeps its line, beat and opcode in flops and its byte
+enables and data in a 1R1W array, indexed by its tag. The waiting lists of the
+entries and the parked list share one next-tag pointer per tag. An entry keeps
+the head and tail of its list and a replay cursor, which S0 advances.
+
+A new entry takes a writeback reservation in the cycle it is allocated, or a
+later cycle when none is free, one a cycle. It offers its read-own only once it
+holds the reservation and no writeback entry holds its line. The writeback
+lookup is made in the allocation cycle, and a writeback entry freed in that
+cycle does not hold the read-own.
+
+Inbound beats are taken from one home a cycle, round-robin, so a home waits at
+most ``RC_HOMES - 1`` cycles. A beat is accepted only for a live miss entry of
+that home whose read-own has been sent and which lacks that beat. Beats with
+``error`` clear are written into the fill buffer, one 1R1W array per beat. When
+both beats are in, the entry offers ``RSP_ACK`` with the grant's ``trk_id``, or,
+if either beat had ``error`` set, ends as an error entry and gives its
+reservation back. Read-own offers and acknowledges go out per home, lowest entry
+first, and an offer once shown is held until the home unit takes it.
+
+Each miss entry counts timeout ticks in a 2-bit age and reports once at age 2.
+The miss lane of home h carries, in this order, a beat error (``RC_ERR_ANSWER``
+or ``RC_ERR_UNEXP_DATA``), an unexpected response (``RC_ERR_UNEXP_RSP``, held
+in a one-entry register, a second one while it waits is dropped), and timeouts
+(``RC_ERR_MISS_TIMEOUT``), which wait in their entries until the lane is free.
+
+Error records, event counts and the count of reservations given back leave
+``cha_rc_pipe`` through registers, one cycle after their cause. The pipeline's
+own lane carries ``RC_ERR_UNEXP_RECALL`` for a recall of a line whose read-own
+is out and not yet acknowledged, which is answered as not held.
+
 Writeback table
 ---------------
 
+``cha_rc_wb`` holds every victim that has left the arrays until its home has
+answered. It has ``RC_WB`` entries (64, or 2 at the formal size). A victim
+arrives from the pipeline as one pulse with its line, its dirty bit and both
+beats. The data goes whole into a 64 by 520-bit RAM behind ``cha_ram_1r1w``, and
+the line, kind and state stay in flops. A dirty victim becomes ``OP_WRITEBACK``
+and a clean one ``OP_EVICT``. The transaction ID is ``rc_wb_txn(entry)``, so bit 7
+of every completion tells the table's completions from the miss table's.
+
+Every entry moves through the states below. The entry stays in the line CAM in
+every state except free, so a new miss of the line waits until the table reports
+the free on ``wb_miss_free_valid_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - State
+     - Meaning
+     - Leaves on
+   * - queued
+     - victim written, request not yet sent
+     - the send (to sent), or a recall (to closing, request cancelled)
+   * - sent
+     - request sent, waiting for the home's answer
+     - ``RSP_COMP`` or an error answer (to closing), ``RSP_COMP_DATAREQ`` (to data)
+   * - data
+     - data requested, waiting for a read of the RAM
+     - the read (to read)
+   * - read
+     - line read and held for the home port
+     - the home port taking it (to closing)
+   * - closing
+     - finished, still in the CAM
+     - the free report (to free)
+
+Reservations
+~~~~~~~~~~~~
+
+Each miss entry reserves one writeback entry before its read-own, so the fill's
+victim always finds room and the acknowledge never waits for the table.
+``wb_pipe_reserve_ok_o`` is high while the free entries outnumber the
+reservations. A reserve pulse adds one reservation, a victim takes one and
+occupies a free entry, and a release gives reservations back. The pipeline can
+give them back as a count (``pipe_wb_release_count_i``), or as a single pulse
+with the count at zero. The reservations never exceed the free entries, and the
+bound checker asserts this.
+
+Recalls
+~~~~~~~
+
+The pipeline looks up the recalled line in the CAM and, on a hit, sends
+``pipe_wb_recall_valid_i`` with the entry. The table starts a RAM read in that
+cycle, and the line appears on ``wb_pipe_recall_data_o`` in the next cycle.
+Recall reads take the RAM before writeback reads. The answer follows the table
+below. ``wb_pipe_lookup_writeback_o`` is high only while the entry still holds a
+dirty line, which is every state but closing, and only until the first recall.
+A second recall of the line is therefore answered without data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Entry at the recall
+     - Answer from the pipeline
+     - Entry afterwards
+   * - queued writeback
+     - ``RSP_SNP_ACK_DATA`` with the entry's line
+     - closing, request cancelled
+   * - queued evict
+     - ``RSP_SNP_ACK``
+     - closing, request cancelled
+   * - sent writeback
+     - ``RSP_SNP_ACK_DATA`` with the entry's line
+     - waits for the stale ``RSP_COMP``
+   * - sent evict
+     - ``RSP_SNP_ACK``
+     - waits for its ``RSP_COMP``
+
+A request sent in the cycle of its recall counts as sent, so the entry then
+waits for the home's answer.
+
+Answers, data and frees
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``RSP_COMP`` frees the entry, whether it ends an evict, a stale writeback or a
+recalled one. ``RSP_COMP_DATAREQ`` keeps the tracker number and queues the
+entry for a data read. Reads are picked round-robin among the entries with data
+requested whose home has room, and each home holds one line (``wb_home_data_o``)
+until its home port takes it. A home port takes a line when it loads beat 0,
+and the next read for that home starts in the same cycle, so the lines of one
+home can leave one every two cycles while no recall reads the RAM. An error
+answer (``error`` set) frees the entry and is logged as ``RC_ERR_ANSWER``. A
+completion that names no entry waiting for it is logged as ``RC_ERR_UNEXP_RSP``
+and changes nothing. A data request for an evict breaks the home's rules. The
+table answers it with the line and every poison bit set, so that no stale data
+reaches memory, and logs it as unexpected.
+
+Entries finish into the closing state, and one closing entry a cycle is freed,
+round-robin, and reported to the miss table. A burst of finishes therefore
+drains at one a cycle while the lines stay in the CAM.
+
+Abort, timeouts and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort of home h (``home_abort_i[h]``) frees every entry of home h at once,
+without a free report, because the miss entries of home h end in the same
+cycle. A victim of home h in the abort cycle is dropped. The line held for home
+h and a read on its way are discarded, and no request or data of home h is
+offered in the abort cycle.
+
+Every entry counts timeout ticks (``regs_all_timeout_tick_i``) in a 2-bit age
+from its allocation. It reports ``RC_ERR_WB_TIMEOUT`` once, on the tick that
+takes the age to 2, so between one and two timeout periods after the victim
+arrived, and it is kept. Each home has one record lane. A record for a
+completion goes first, and at most one completion of a home arrives a cycle.
+Timeouts wait in their entries and leave one a cycle on a cycle without a
+completion record, so no record is lost. The records leave one cycle after
+their event. The events output counts writebacks and evicts sent, error answers
+and timeouts reported in each cycle.
+
 Home ports
 ----------
+
+``cha_rc_home`` holds one ``cha_rc_home_port`` for each home and the recall
+picker in front of the pipeline. Every output toward a home comes from a flop,
+and every ready toward a home depends only on state, so no path runs from a
+home's inputs to its outputs.
+
+Credits, epoch and abort
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port counts its home's credits by the region rules of the interface
+specification. The count is zero after reset, goes up one for every credit
+pulse and down one for every request, and a request is decided only while the
+count is above zero. The port registers the request, so it appears on
+``home_req_valid_o`` in the cycle after the decision, and the count has already
+dropped by then. The count saturates at its all-ones value. A home that follows
+its rules never takes it above ``REGION_CREDITS``, and the bound checker asserts
+that.
+
+The port compares ``home_epoch_i`` with its value in the cycle before. In a
+cycle in which it differs, the port aborts the home. A pulse of
+``regs_home_abort_i`` does the same. ``home_abort_o`` is high in that cycle
+only, and the port then:
+
+* zeroes the credit count, so no request is decided in that cycle;
+* withdraws a registered request that has not yet left;
+* empties the recall queue and the answer buffer;
+* takes no acknowledge and no writeback data in that cycle;
+* logs ``RC_ERR_ABORT`` with the new epoch in the record's ID.
+
+Messages already in the output registers, including beat 1 of a line whose beat
+0 has been loaded, still leave. They carry the old epoch, and a home with a new
+epoch drops them.
+
+Requests
+~~~~~~~~
+
+A port takes read-owns from the miss table and writebacks and evicts from the
+writeback table. When both wait, it alternates between them, so neither waits
+behind more than one request of the other. ``home_miss_req_ready_o`` and
+``home_wb_req_ready_o`` mean that the request was sent.
+
+Recalls
+~~~~~~~
+
+Each port keeps its recalls in a ring of ``2 * RC_RECALL_DEPTH`` entries (8, or
+4 at the formal size). A recall stays in the ring from its arrival until its
+answer has been loaded for the home. The ring holds up to ``RC_RECALL_DEPTH``
+recalls that the pipeline has not yet taken, and ``home_snp_ready_o`` depends
+only on that room. The cache therefore takes every recall whatever its own
+requests are doing.
+
+The port offers its oldest waiting recall while fewer than ``RC_RECALL_DEPTH``
+of its answers are owed or buffered, because the pipeline answers with a pulse
+that is always taken. The answer buffer has ``RC_RECALL_DEPTH`` entries of one
+line each. The picker in ``cha_rc_home`` offers one recall a cycle to the
+pipeline, round-robin across the homes, and holds an offer until the pipeline
+takes it.
+
+A recall of a line that is still in the ring breaks the home's rule of one
+recall of a line at a time. So does a snoop opcode other than ``SNP_RECALL`` or
+an address of another home. Such a recall is logged as ``RC_ERR_UNEXP_RECALL``
+and is still queued and answered, so that the home receives its answer.
+
+Outbound arbitration
+~~~~~~~~~~~~~~~~~~~~
+
+The response and data channels toward the home each have one output register,
+loaded whenever it is empty or being taken. The response register takes, in
+this order:
+
+#. the response of the recall answer at the head of the answer buffer;
+#. an acknowledge from the miss table.
+
+The data register takes, in this order:
+
+#. beat 1 of the line whose beat 0 it holds;
+#. beat 0 of the data of the recall answer at the head of the answer buffer;
+#. beat 0 of the writeback line offered by the writeback table.
+
+Beat 1 waits in a second register from the cycle beat 0 is loaded, so the two
+beats of a line always leave back to back. Every beat carries byte enables all
+ones, the poison of its words and the home's current epoch. An answer leaves the
+buffer once its response and its beat 0 are loaded. The response and the data
+of one answer can leave in either order.
+
+Inbound messages
+~~~~~~~~~~~~~~~~
+
+Responses are always taken. Completions and data requests go to both tables in
+the next cycle on ``home_tbl_rsp_valid_o``. Any other opcode is logged as
+``RC_ERR_UNEXP_RSP``. Data beats pass through a two-entry FIFO to the miss
+table, which keeps one beat a cycle flowing. A beat whose transaction ID names
+the writeback table is taken, dropped and logged as ``RC_ERR_UNEXP_DATA``.
+
+Each source of records (abort, recall, response, data) holds one record, and
+the port sends the lowest held source each cycle on its record lane. A record
+that finds its source's record still held is lost, and ``home_regs_err_lost_o``
+pulses once for it.
+
+Figures
+~~~~~~~
+
+A recall taken at cycle t is in the ring at t + 1 and can enter the pipeline at
+once. With the pipeline answering P cycles after it takes a recall, the answer
+is in the buffer one cycle later and on the port one cycle after that, so the
+answer leaves at t + P + 3. An answer slot is owed from the pipeline's take to
+the load of beat 0, P + 2 cycles, so four slots carry 4 / (P + 2) lines a cycle.
+That is 0.5 lines a cycle, the bound of one data channel at two beats a line, for
+P up to 6.
+
+The port's testbench measures both with a pipeline model that answers 4 cycles
+after it takes a recall and a home that is always ready. The figures below are
+those of the product size. At the formal size the answer buffer has two entries
+and the rate is not a target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - recall answer on the port after the recall is taken, no other recall queued
+     - 12 cycles
+     - 7 cycles
+     - ``make unit UNIT=cha_rc_home_port_tb``
+   * - dirty recalls of one home answered back to back
+     - 0.45 lines a cycle
+     - 0.500 lines a cycle
+     - ``make unit UNIT=cha_rc_home_port_tb``
+
 
 Registers and error log
 -----------------------
