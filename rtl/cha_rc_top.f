@@ -16,6 +16,7 @@ rtl/rc/cha_rc_arrays.sv
 rtl/rc/cha_rc_miss_tags.sv
 rtl/rc/cha_rc_miss_fill.sv
 rtl/rc/cha_rc_miss.sv
+rtl/rc/cha_rc_pipe_pick.sv
 rtl/rc/cha_rc_pipe.sv
 rtl/rc/cha_rc_wb.sv
 rtl/rc/cha_rc_home_port.sv
