@@ -65,7 +65,9 @@ integrator deasserts each reset synchronously to its own clock.
 
 ``rst_n`` resets the whole block, the fabric side of the crossing included. It
 must be asserted together with the resets of the four homes, since the cache
-keeps nothing that a home could still be owed. No home port accepts a transfer
+keeps nothing that a home could still be owed, and together with the
+accelerator's reset, since every request in flight is lost without a
+response. No home port accepts a transfer
 while ``rst_n`` is low, and every home port accepts transfers from the first
 cycle after it. The accelerator port stays closed after ``rst_n`` until
 software sets ``FAB_CTRL.ENABLE``.
@@ -402,7 +404,10 @@ response buffer.
 
 To load a new accelerator into the region, software follows these steps:
 
-#. Write 0 to ``FAB_CTRL.ENABLE`` and wait until ``FAB_STATUS.REQS`` reads 0.
+#. Write 0 to ``FAB_CTRL.ENABLE`` and wait until ``FAB_STATUS`` reads 0 in both
+   its port-ready bit and its request count. A request taken at the crossing
+   just before the write can still be in the request FIFO, where it is not yet
+   counted, and the port-ready bit stays 1 until the core has taken it.
 #. Quiesce the region at each home and wait for the quiesce-done interrupts.
    The homes recall every line the cache owns, and the cache answers from the
    core while the fabric is idle.
