@@ -41,7 +41,7 @@ module cha_rc_async_fifo #(
     return binary;
   endfunction
 
-  T                 storage_q       [DEPTH];
+  T     [DEPTH-1:0] storage_q;
 
   logic [PTR_W-1:0] wr_bin_q;
   logic [PTR_W-1:0] wr_gray_q;
@@ -84,8 +84,14 @@ module cha_rc_async_fifo #(
     end
   end
 
-  always_ff @(posedge wr_clk) begin
-    if (push_fire) storage_q[wr_bin_q[INDEX_W-1:0]] <= push_data_i;
+  // Keep the entries as separate registers, because the read side reads them asynchronously
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    logic entry_write;
+    assign entry_write = push_fire && (wr_bin_q[INDEX_W-1:0] == INDEX_W'(entry));
+
+    always_ff @(posedge wr_clk) begin
+      if (entry_write) storage_q[entry] <= push_data_i;
+    end
   end
 
   // Read side
