@@ -25,3 +25,9 @@ ASAP7_SLOW_LIBS := \
 SYNTH_RUN = gatesyn --top cha_top $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib)) \
   --sdc $(2) --threads $(NPROC) --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   -D CHA_RAM_MACROS -f $(1) -o $(3) > $(4) 2>&1
+
+# Synthesis of the region cache at the slow corner, with its single-port data macros
+ASAP7_RC_SLOW_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_LIB_DIR)/fakeram7_256x256.lib
+RC_SYNTH_RUN = gatesyn --top cha_rc_top $(foreach lib,$(ASAP7_RC_SLOW_LIBS),--lib $(lib)) \
+  --sdc $(2) --threads $(NPROC) --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
+  -D CHA_RAM_MACROS -f $(1) -o $(3) > $(4) 2>&1
