@@ -11,6 +11,7 @@ SIM_RANDOM_START = --two-state=random:$(1) --two-state-module cha_top
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_RUN = gatesyn lint --top cha_top --rules chip --no-latches -f $(1)
+RC_ELAB_RUN = gatesyn lint --top cha_rc_top --rules chip --no-latches -f $(1)
 
 # Synthesis of the whole design at the slow corner
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
