@@ -17,15 +17,17 @@ START_OPTS := $(if $(START_STATE),$(call SIM_RANDOM_START,$(START_STATE)) +start
 
 RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
+RC_LINT_LIST := $(BUILD)/rc_lint.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
-.PHONY: all lint test vl-build coverage elab synth sim unit model formal formal-deep mutants filelists clean
+.PHONY: all lint test vl-build coverage elab synth rc-synth sim unit model formal formal-deep mutants filelists clean
 
 all: lint test elab
 
 # Build file lists against RTL_DIR, so a copy of rtl/ can stand in for it
 filelists:
 	@mkdir -p $(BUILD)
+	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_rc_top.f > $(RC_LINT_LIST).$$$$ && mv -f $(RC_LINT_LIST).$$$$ $(RC_LINT_LIST)
 	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_top.f > $(RTL_LIST).$$$$ && mv -f $(RTL_LIST).$$$$ $(RTL_LIST)
 	@{ cat $(RTL_LIST); sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f $(REPO)/dv/sva/cha_sva.f; } > $(TB_LIST).$$$$ && mv -f $(TB_LIST).$$$$ $(TB_LIST)
 
@@ -38,6 +40,11 @@ lint: filelists
 	slang -q --top cha_top -f $(RTL_LIST)
 	@echo "lint: slang, formal size"
 	slang -q --top cha_top -DCHA_FORMAL_SIZE -f $(RTL_LIST)
+	@echo "lint: region cache, verilator and slang at both sizes"
+	verilator --lint-only -Wall $(REPO)/rtl/lint/cha_rc_lint.vlt -f $(RC_LINT_LIST) --top-module cha_rc_top
+	verilator --lint-only -Wall $(FORMAL_DEFINE) $(REPO)/rtl/lint/cha_rc_lint.vlt -f $(RC_LINT_LIST) --top-module cha_rc_top
+	slang -q --top cha_rc_top -f $(RC_LINT_LIST)
+	slang -q --top cha_rc_top -DCHA_FORMAL_SIZE -f $(RC_LINT_LIST)
 
 VL_DIR := $(BUILD)/verilator
 VL_OPT ?= -O0
@@ -93,6 +100,14 @@ unit: filelists
 elab: filelists
 	@echo "elab: latches, loops, undriven and multiply driven nets"
 	$(call ELAB_RUN,$(RTL_LIST))
+	@echo "elab: region cache"
+	$(call RC_ELAB_RUN,$(RC_LINT_LIST))
+
+rc-synth: filelists
+	@mkdir -p $(BUILD)/syn_rc
+	@echo "rc-synth: cha_rc_top at 333 MHz (home clock) and 400 MHz (fabric clock), slow corner"
+	$(call RC_SYNTH_RUN,$(RC_LINT_LIST),$(REPO)/syn/cha_rc_top.sdc,$(BUILD)/syn_rc/cha_rc_top.v,$(BUILD)/syn_rc/synth.log)
+	@bash $(REPO)/tools/synth_report.sh $(BUILD)/syn_rc/synth.log
 
 synth: filelists
 	@mkdir -p $(BUILD)/syn
