@@ -25,3 +25,6 @@ ASAP7_SLOW_LIBS := \
 SYNTH_RUN = gatesyn --top cha_top $(foreach lib,$(ASAP7_SLOW_LIBS),--lib $(lib)) \
   --sdc $(2) --threads $(NPROC) --same-polarity --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   -D CHA_RAM_MACROS -f $(1) -o $(3) > $(4) 2>&1
+
+# The same for the region cache's top
+RC_SIM_RANDOM_START = --two-state=random:$(1) --two-state-module cha_rc_top
