@@ -14,12 +14,14 @@ START_STATE ?=
 include $(REPO)/tools/flow.mk
 
 START_OPTS := $(if $(START_STATE),$(call SIM_RANDOM_START,$(START_STATE)) +start_state=$(START_STATE))
+RC_START_OPTS := $(if $(START_STATE),$(call RC_SIM_RANDOM_START,$(START_STATE)) +start_state=$(START_STATE))
 
 RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
 .PHONY: all lint test vl-build coverage elab synth sim unit model formal formal-deep mutants filelists clean
+.PHONY: rc-filelists rc-sim rc-vl-build rc-test
 
 all: lint test elab
 
@@ -58,6 +60,7 @@ test: filelists
 	@rm -rf $(COVERAGE_DIR)/data
 	@SIM_BINARY=$(REPO)/dv/coverage/run_sim.sh VL_BINARY=$(VL_BINARY) COVERAGE_DATA=$(COVERAGE_DIR)/data \
 	  bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
+	@$(MAKE) -s rc-test
 
 vl-build: filelists
 	@mkdir -p $(VL_DIR)
@@ -67,6 +70,44 @@ vl-build: filelists
 	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
 	  -f $(TB_LIST) --top-module cha_tb -o cha_tb_sim > build.log 2>&1 \
 	  || { tail -20 build.log; exit 1; }
+
+# Region cache: the testbench's file list names the RTL through RC_RTL_SOURCE, which is expanded in place
+RC_RTL_SOURCE ?= $(REPO)/rtl/cha_rc_top.f
+RC_RTL_LIST := $(BUILD)/rc_rtl.f
+RC_TB_LIST := $(BUILD)/rc_tb.f
+RC_VL_DIR := $(BUILD)/verilator_rc
+RC_VL_BINARY := $(RC_VL_DIR)/obj_dir/cha_rc_tb_sim
+
+rc-filelists:
+	@mkdir -p $(BUILD)
+	@sed 's#^rtl/#$(RTL_DIR)/#' $(RC_RTL_SOURCE) > $(RC_RTL_LIST).$$$$ && mv -f $(RC_RTL_LIST).$$$$ $(RC_RTL_LIST)
+	@{ while read -r line; do \
+	    case "$$line" in "-f rtl/"*) cat $(RC_RTL_LIST) ;; \
+	      *) echo "$$line" | sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' ;; esac; \
+	  done < $(REPO)/dv/tb_rc/cha_rc_tb.f; sed 's#^dv/#$(REPO)/dv/#' $(REPO)/dv/sva/cha_rc_sva.f; } \
+	  > $(RC_TB_LIST).$$$$ && mv -f $(RC_TB_LIST).$$$$ $(RC_TB_LIST)
+
+RC_SIM_DIR := $(BUILD)/rc_sim/$(TEST)_$(SEED)$(if $(START_STATE),_start_$(START_STATE))
+
+rc-sim: rc-filelists
+	@mkdir -p $(RC_SIM_DIR)
+	cd $(RC_SIM_DIR) && $(call SIM_RUN,$(RC_TB_LIST),$(SEED),$(TEST),$(SIM_OPTS) $(RC_START_OPTS),cha_rc_tb)
+
+rc-vl-build: rc-filelists
+	@mkdir -p $(RC_VL_DIR)
+	@echo "rc-vl-build: region cache testbench and design in Verilator, log in $(RC_VL_DIR)/build.log"
+	@cd $(RC_VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+	  -f $(RC_TB_LIST) --top-module cha_rc_tb -o cha_rc_tb_sim > build.log 2>&1 \
+	  || { tail -20 build.log; exit 1; }
+
+# The region cache list in the simulator, then in Verilator
+rc-test: rc-filelists
+	@echo "test: region cache, simulator $(SIMULATOR)"
+	@TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
+	@$(MAKE) -s rc-vl-build
+	@echo "test: region cache, Verilator"
+	@TB=rc SIM_BINARY=$(RC_VL_BINARY) bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
 
 # Line and branch coverage of the design and the test plan's cover points, from the data of the
 # Verilator run in make test; without that data it builds and runs the list itself

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Run the regression lists: one line a test, "name seed [mark...]"; unit:NAME runs a unit
 # testbench. Marks: known-issue, simulator-only (not run in the Verilator build) and random-start
-# (the design starts from random two-state values drawn from the seed; simulator only).
+# (the design starts from random two-state values drawn from the seed; simulator only). TB=rc runs
+# the region cache's testbench through its own make target, with its results kept apart.
 set -u
 lists=("$@")
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -9,7 +10,10 @@ build=${BUILD:-$repo/build}
 jobs=${JOBS:-$(nproc)}
 sim_binary=${SIM_BINARY:-}
 size=${SIZE:-product}
-results=$build/results${sim_binary:+_verilator}_$size
+tb=${TB:-}
+sim_target=sim
+[ "$tb" = rc ] && sim_target=rc-sim
+results=$build/results${tb:+_$tb}${sim_binary:+_verilator}_$size
 size_opts=""
 [ "$size" = formal ] && size_opts="+define+CHA_FORMAL_SIZE"
 rm -rf "$results"
@@ -32,7 +36,7 @@ run_one() {
   local label="$name seed $seed${start_state:+ from random start $start_state}"
   local log=$results/$id.log
   local verdict=$results/$id.verdict
-  local target="sim TEST=$name"
+  local target="$sim_target TEST=$name"
   case "$name" in
     unit:*) name=${name#unit:}; target="unit UNIT=$name" ;;
   esac
@@ -64,7 +68,7 @@ run_one() {
   fi
 }
 export -f run_one
-export repo results sim_binary size_opts
+export repo results sim_binary size_opts sim_target
 
 entries=$(cat "${lists[@]}" | grep -vE '^\s*(#|$)')
 total=$(echo "$entries" | grep -c .)

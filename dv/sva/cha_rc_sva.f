@@ -1,0 +1,1 @@
+dv/sva/cha_rc_top_checker.sv

@@ -1,0 +1,19 @@
+// APB4 signals
+
+interface cha_rc_apb_if (
+    input logic clk,
+    input logic rst_n
+);
+  import cha_pkg::*;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+endinterface

@@ -1,0 +1,913 @@
+// Region cache tests
+
+  localparam int unsigned HOME_SETS = RC_SETS / RC_HOMES;
+
+  // Working sets
+  function automatic void add_lines(ref cha_line_t lines[$], input int unsigned count,
+                                    input longint unsigned base);
+    for (int unsigned i = 0; i < count; i++)
+      lines.push_back(make_line(i % RC_HOMES, (i / RC_HOMES) * 7 + base, base + i / RC_HOMES + 1));
+  endfunction
+
+  // Lines of one set of one home, more than the ways, so fills displace victims
+  function automatic void add_set_lines(ref cha_line_t lines[$], input int unsigned home,
+                                        input int unsigned set,
+                                        int unsigned count, longint unsigned base);
+    for (int unsigned i = 0; i < count; i++) lines.push_back(make_line(home, set, base + i));
+  endfunction
+
+  function automatic cha_line_t error_line(int unsigned home, int unsigned index);
+    cha_line_t line;
+    line = make_line(home, index, 40 + index);
+    line[ERROR_LINE_BIT] = 1'b1;
+    return line;
+  endfunction
+
+  function automatic void lively_homes();
+    for (int h = 0; h < RC_HOMES; h++) begin
+      homes[h].grant_min = 8;
+      homes[h].grant_max = 90;
+      homes[h].comp_min = 3;
+      homes[h].comp_max = 40;
+      homes[h].recall_per_mille = 30;
+      homes[h].crossing_per_mille = 300;
+      homes[h].rewrite_per_mille = 300;
+      homes[h].rewrite_poison_per_mille = 60;
+      homes[h].in_ready_per_mille = 750;
+      homes[h].out_valid_per_mille = 750;
+      homes[h].take_per_mille = 700;
+    end
+  endfunction
+
+  function automatic void random_traffic(longint unsigned count);
+    agent.lines.delete();
+    add_lines(agent.lines, 24, 3);
+    add_lines(agent.lines, 160, 1000);
+    for (int h = 0; h < RC_HOMES; h++) add_set_lines(agent.lines, h, 5, RC_WAYS + 4, 7000);
+    for (int h = 0; h < RC_HOMES; h++) agent.lines.push_back(error_line(h, 1));
+    agent.store_per_mille = 450;
+    agent.partial_per_mille = 350;
+    agent.valid_per_mille = 700;
+    agent.ready_per_mille = 700;
+    agent.send_limit = agent.sent + count;
+    agent.sending = 1;
+  endfunction
+
+  task automatic wait_sent(longint unsigned limit_cycles);
+    for (longint unsigned i = 0; i < limit_cycles && agent.sent < agent.send_limit; i++)
+      @(posedge clk);
+  endtask
+
+  // Random traffic at one clock ratio, optionally with the fabric clock stopped now and then
+  task automatic test_random(real ratio, longint unsigned count, bit stop_clock);
+    ref_model.initial_poison_per_mille = 25;
+    lively_homes();
+    start(ratio);
+    random_traffic(count);
+    while (agent.sent < agent.send_limit) begin
+      wait_cycles(1500);
+      if (stop_clock) begin
+        note("fabric clock stopped");
+        fab_clk_run = 0;
+        wait_cycles(600);
+        fab_clk_run = 1;
+        note("fabric clock running");
+      end
+    end
+    drain(30000, "random traffic");
+    recall_everything(20000);
+  endtask
+
+  // Whole reset in mid-traffic: the cache and the homes start again, memory keeps its data
+  task automatic test_reset_traffic();
+    ref_model.initial_poison_per_mille = 10;
+    lively_homes();
+    start(0.9);
+    for (int round = 0; round < 3; round++) begin
+      random_traffic(600);
+      wait_cycles(700 + 300 * round);
+      note("whole reset in mid-traffic");
+      reset_all();
+      scoreboard.fabric_reset();
+      foreach (ref_model.lines[line]) ref_model.reload_from_memory(line);
+      enable_homes();
+      enable_port();
+    end
+    random_traffic(800);
+    wait_sent(40000);
+    drain(30000, "after the resets");
+    recall_everything(20000);
+  endtask
+
+  // Fabric reset alone in mid-traffic, three times, requests resumed at once with reused tags
+  task automatic test_fab_reset_traffic();
+    ref_model.initial_poison_per_mille = 10;
+    lively_homes();
+    start(0.5);
+    for (int round = 0; round < 3; round++) begin
+      random_traffic(500);
+      wait_cycles(900 + 200 * round);
+      note("fabric reset in mid-traffic");
+      fabric_reset(3 + round);
+    end
+    random_traffic(600);
+    wait_sent(40000);
+    drain(30000, "after the fabric resets");
+    recall_everything(20000);
+  endtask
+
+  // A7: misses outstanding to a slow home, then a fabric reset and the same tags at once
+  task automatic test_a7_tag_reuse();
+    logic [APB_DATA_W-1:0] status;
+    cha_line_t slow[$];
+    longint unsigned reset_done;
+    start(1.0);
+    homes[0].grant_min = 500;
+    homes[0].grant_max = 600;
+    add_set_lines(slow, 0, 9, 6, 300);
+    for (int i = 0; i < 6; i++) send((i % 2) ? ACC_STORE : ACC_LOAD, slow[i], i % 2, '1, i);
+    for (int i = 0; i < 6; i++) send(ACC_LOAD, make_line(1, 3, 20 + i), 0, '1, 10 + i);
+    wait_cycles(200);
+    fabric_reset(2);
+    reset_done = cycle;
+
+    // The same tags again, to lines the old requests did not touch
+    for (int i = 0; i < 6; i++) send(ACC_LOAD, make_line(2, 4, 50 + i), 1, '1, i);
+    for (int i = 0; i < 6; i++) send(ACC_STORE, make_line(3, 4, 60 + i), 0, '1, 10 + i);
+    wait_cycles(20);
+    read_status(status);
+    if (!(status & STATUS_RESET_HOLD))
+      fail($sformatf("FAB_STATUS 0x%08h: no reset hold while old misses are in the core", status));
+
+    // The first new request may be taken only once the old misses have been filled
+    while (scoreboard.accepted == 12 && cycle - reset_done < 5000) @(posedge clk);
+    if (homes[0].acks < 6)
+      fail($sformatf("a request of the new fabric was taken with %0d of the 6 old misses unfilled",
+                     6 - homes[0].acks));
+    drain(5000, "after the fabric reset");
+    note($sformatf("hold lasted until about %0d cycles after the reset", cycle - reset_done));
+  endtask
+
+  // Accesses in the first cycle after each reset
+  task automatic test_reset_first_cycle();
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    fab_ratio = 0.9;
+    agent.present_in_reset = 1;
+    send(ACC_LOAD, make_line(1, 2, 3), 0, '1, 7);
+    @(negedge clk);
+    rst_n = 1'b0;
+    fab_rst_n = 1'b0;
+    wait_cycles(RESET_CYCLES);
+
+    // Home clock: a register read and both homes' enables in the first cycle
+    fork
+      begin
+        @(posedge fab_clk);
+        fab_rst_n <= 1'b1;
+      end
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+        #0.1;
+        for (int h = 0; h < RC_HOMES; h++) begin
+          homes[h].enable();
+          homes[h].step();
+        end
+        apb.transfer(0, RC_REG_MISS_TIMEOUT, '0, '0, rdata, slverr, 1);
+        if (rdata !== 32'(RC_MISS_TIMEOUT_RESET) || slverr)
+          fail($sformatf("first-cycle read of MISS_TIMEOUT: 0x%08h, error %0b", rdata, slverr));
+      end
+    join
+    wait_cycles(REGION_CREDITS + 4);
+    for (int h = 0; h < RC_HOMES; h++)
+      if (homes[h].count != REGION_CREDITS) fail($sformatf("home %0d credits not all counted", h));
+    if (scoreboard.accepted != 0) fail("a request was taken before FAB_CTRL.ENABLE");
+    enable_port();
+    drain(3000, "first request after reset");
+
+    // Fabric reset alone, request presented throughout and in its first cycle
+    send(ACC_STORE, make_line(1, 2, 3), 0, '1, 7);
+    send(ACC_LOAD, make_line(1, 2, 3), 0, '1, 8);
+    fabric_reset(4);
+    drain(3000, "first request after the fabric reset");
+    agent.present_in_reset = 0;
+    if (scoreboard.accepted < 2) fail("requests of the first cycles after the resets were not served");
+  endtask
+
+  // Register map, reset values, access errors
+  task automatic test_regs();
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    logic [APB_ADDR_W-1:0] unmapped[$] = '{12'h01c, 12'h030, 12'h03c, 12'h054, 12'h07c, 12'h0a4, 12'h100, 12'hffc};
+    logic [APB_ADDR_W-1:0] read_only[$] = '{RC_REG_FAB_STATUS, RC_REG_HOME_STATUS, RC_REG_LINES_VALID,
+                                            RC_REG_ERRLOG_INFO, RC_REG_ERRLOG_ADDR_LO,
+                                            RC_REG_ERRLOG_ADDR_HI, RC_REG_ERRLOG_STATUS, RC_REG_COUNTER};
+    logic [APB_ADDR_W-1:0] write_only[$] = '{RC_REG_HOME_CMD, RC_REG_ERRLOG_POP, RC_REG_COUNTER_CLEAR};
+    cha_line_t lines[$];
+    fab_ratio = 1.2;
+    reset_all();
+
+    // Reset values
+    apb.expect_read(RC_REG_FAB_CTRL, 0, '1, "reset value");
+    apb.expect_read(RC_REG_FAB_STATUS, 0, STATUS_PORT_READY | STATUS_REQS, "reset value");
+    apb.expect_read(RC_REG_MISS_TIMEOUT, 32'(RC_MISS_TIMEOUT_RESET), '1, "reset value");
+    apb.expect_read(RC_REG_HOME_STATUS, 0, '1, "reset value");
+    apb.expect_read(RC_REG_IRQ_STATUS, 0, '1, "reset value");
+    apb.expect_read(RC_REG_IRQ_ENABLE, 0, '1, "reset value");
+    for (int h = 0; h < RC_HOMES; h++)
+      apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * h), 0, '1, "reset value");
+    apb.expect_read(RC_REG_ERRLOG_INFO, 0, '1, "reset value");
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 0, '1, "reset value");
+    for (int i = 0; i < RC_COUNTERS; i++)
+      apb.expect_read(RC_REG_COUNTER + APB_ADDR_W'(4 * i), 0, '1, "reset value");
+
+    // Read-write fields and byte strobes
+    apb.write(RC_REG_MISS_TIMEOUT, 32'hffff_ffff);
+    apb.expect_read(RC_REG_MISS_TIMEOUT, 32'h00ff_ffff, '1, "MISS_TIMEOUT width");
+    apb.transfer(1, RC_REG_MISS_TIMEOUT, 32'h0012_3456, 4'b0010, rdata, slverr);
+    apb.expect_read(RC_REG_MISS_TIMEOUT, 32'h00ff_34ff, '1, "MISS_TIMEOUT byte 1 alone");
+    apb.write(RC_REG_MISS_TIMEOUT, 32'(RC_MISS_TIMEOUT_RESET));
+    apb.write(RC_REG_IRQ_ENABLE, 32'hffff_ffff);
+    apb.expect_read(RC_REG_IRQ_ENABLE, 32'h7 | ((32'h1 << RC_HOMES) - 1) << 4, '1, "IRQ_ENABLE fields");
+    apb.write(RC_REG_IRQ_ENABLE, 0);
+    apb.write(RC_REG_FAB_CTRL, 32'hffff_fffe);
+    apb.expect_read(RC_REG_FAB_CTRL, 0, '1, "FAB_CTRL bits above ENABLE");
+
+    // Errors
+    foreach (unmapped[i]) begin
+      apb.transfer(0, unmapped[i], '0, '0, rdata, slverr);
+      if (!slverr) fail($sformatf("no PSLVERR on a read of unmapped offset 0x%03h", unmapped[i]));
+      apb.transfer(1, unmapped[i], '1, '1, rdata, slverr);
+      if (!slverr) fail($sformatf("no PSLVERR on a write of unmapped offset 0x%03h", unmapped[i]));
+    end
+    foreach (read_only[i]) begin
+      apb.transfer(1, read_only[i], '1, '1, rdata, slverr);
+      if (!slverr) fail($sformatf("no PSLVERR on a write of read-only 0x%03h", read_only[i]));
+    end
+    foreach (write_only[i]) begin
+      apb.transfer(0, write_only[i], '0, '0, rdata, slverr);
+      if (slverr || rdata != 0)
+        fail($sformatf("read of write-only 0x%03h: 0x%08h, error %0b", write_only[i], rdata, slverr));
+    end
+    apb.expect_read(RC_REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after the errors");
+
+    // Live fields: epochs, port status, lines valid and counters
+    enable_homes();
+    apb.expect_read(RC_REG_HOME_STATUS, 32'h5555 & ((32'h1 << (2 * RC_HOMES)) - 1) << 8, '1,
+                    "epochs after one enable");
+    enable_port();
+    for (int h = 0; h < RC_HOMES; h++) add_set_lines(lines, h, 3, 3, 77);
+    warm(lines, 0);
+    foreach (lines[i]) send(ACC_LOAD, lines[i], 1);
+    drain(4000, "hits");
+    for (int h = 0; h < RC_HOMES; h++)
+      apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * h), 3, '1, "LINES_VALID after 3 fills");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_MISSES, lines.size(), '1, "MISSES");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_HITS, lines.size(), '1, "HITS");
+    apb.expect_read(RC_REG_FAB_STATUS, STATUS_PORT_READY, '1, "FAB_STATUS when idle");
+    recall_everything(4000);
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_RECALLS, lines.size(), '1, "RECALLS");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_RECALL_DATA, 0, '1, "RECALL_DATA");
+    apb.transfer(1, RC_REG_COUNTER_CLEAR, 32'h1, 4'b0010, rdata, slverr);
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_HITS, lines.size(), '1, "HITS after a clear without PSTRB[0]");
+    apb.write(RC_REG_COUNTER_CLEAR, 32'h1);
+    for (int i = 0; i < RC_COUNTERS; i++)
+      apb.expect_read(RC_REG_COUNTER + APB_ADDR_W'(4 * i), 0, '1, "counter after COUNTER_CLEAR");
+    for (int h = 0; h < RC_HOMES; h++)
+      apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * h), 0, '1, "LINES_VALID after the recalls");
+  endtask
+
+  // Error log: error answers, pops, overflow and its count
+  task automatic test_errlog();
+    logic [APB_DATA_W-1:0] info;
+    logic [APB_DATA_W-1:0] addr_lo;
+    logic [APB_DATA_W-1:0] addr_hi;
+    cha_line_t refused[$];
+    int unsigned total;
+    start(1.0);
+    apb.write(RC_REG_IRQ_ENABLE, 32'h3);
+
+    // Three error answers, one a home
+    for (int i = 0; i < 3; i++) refused.push_back(error_line(i % RC_HOMES, 10 + i));
+    foreach (refused[i]) send(ACC_LOAD, refused[i], 0);
+    drain(3000, "error answers");
+    wait_cycles(8);
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 3, '1, "three records");
+    apb.expect_read(RC_REG_IRQ_STATUS, 32'h1, '1, "record interrupt");
+    if (!irq) fail("irq_o low with a record logged and its interrupt enabled");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_ERROR_ANSWERS, 3, '1, "ERROR_ANSWERS");
+    for (int i = 0; i < 3; i++) begin
+      apb.read(RC_REG_ERRLOG_INFO, info);
+      apb.read(RC_REG_ERRLOG_ADDR_LO, addr_lo);
+      apb.read(RC_REG_ERRLOG_ADDR_HI, addr_hi);
+      if (!info[31] || info[27:24] != RC_ERR_ANSWER || info[7] != 1'b0)
+        fail($sformatf("record %0d: ERRLOG_INFO 0x%08h, expected a valid error answer of a miss entry", i, info));
+      if ({addr_hi[15:0], addr_lo} != addr_of(refused[i]) || int'(info[17:16]) != home_of(refused[i]))
+        fail($sformatf("record %0d: home %0d address 0x%04h%08h, expected home %0d line address 0x%012h",
+                       i, info[17:16], addr_hi[15:0], addr_lo, home_of(refused[i]), addr_of(refused[i])));
+      apb.write(RC_REG_ERRLOG_POP, 0);
+    end
+    apb.expect_read(RC_REG_ERRLOG_INFO, 0, 32'h8000_0000, "empty log");
+    apb.write(RC_REG_IRQ_STATUS, 32'h1);
+    apb.expect_read(RC_REG_IRQ_STATUS, 0, '1, "record interrupt cleared");
+
+    // Overflow: twelve more records into a log of eight
+    refused.delete();
+    for (int i = 0; i < 12; i++) refused.push_back(error_line(i % RC_HOMES, 20 + i));
+    foreach (refused[i]) send(ACC_LOAD, refused[i], 1);
+    drain(3000, "error answers");
+    wait_cycles(8);
+    apb.expect_read(RC_REG_ERRLOG_STATUS, (4 << 16) | RC_LOG_DEPTH, '1, "full log with four lost");
+    apb.expect_read(RC_REG_IRQ_STATUS, 32'h3, '1, "record and overflow interrupts");
+    total = 0;
+    for (int i = 0; i < 16; i++) begin
+      apb.read(RC_REG_ERRLOG_INFO, info);
+      if (!info[31]) break;
+      total++;
+      apb.write(RC_REG_ERRLOG_POP, 0);
+    end
+    if (total != RC_LOG_DEPTH) fail($sformatf("%0d records popped from a full log", total));
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 4 << 16, '1, "lost count kept after the pops");
+    apb.write(RC_REG_IRQ_STATUS, 32'h3);
+    wait_cycles(3);
+    if (irq) fail("irq_o high after clearing every status bit");
+  endtask
+
+  // Miss timeout: reported once between one and two periods, entry kept; 0 turns it off
+  task automatic test_timeout();
+    logic [APB_DATA_W-1:0] info;
+    cha_line_t line;
+    start(1.0);
+    apb.write(RC_REG_MISS_TIMEOUT, 200);
+    apb.write(RC_REG_IRQ_ENABLE, 32'h4);
+    homes[1].grant_min = 700;
+    homes[1].grant_max = 700;
+    line = make_line(1, 6, 99);
+    send(ACC_LOAD, line, 0);
+    wait_cycles(150);
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 0, '1, "no record before the timeout");
+    wait_cycles(300);
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 1, '1, "one timeout record");
+    apb.read(RC_REG_ERRLOG_INFO, info);
+    if (info[27:24] != RC_ERR_MISS_TIMEOUT || int'(info[17:16]) != home_of(line))
+      fail($sformatf("timeout record 0x%08h, expected a miss timeout of home 1", info));
+    apb.expect_read(RC_REG_IRQ_STATUS, 32'h4, 32'h4, "timeout interrupt");
+    if (!irq) fail("irq_o low with the timeout interrupt enabled");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_TIMEOUTS, 1, '1, "TIMEOUTS");
+    drain(2000, "timed-out miss");
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 1, '1, "still one record after the fill");
+    if (scoreboard.error_responses != 0) fail("a timed-out miss ended with an error");
+
+    // Timing off
+    apb.write(RC_REG_ERRLOG_POP, 0);
+    apb.write(RC_REG_MISS_TIMEOUT, 0);
+    send(ACC_LOAD, make_line(1, 7, 98), 1);
+    drain(2000, "miss without timing");
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 0, '1, "no record with timing off");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_TIMEOUTS, 1, '1, "TIMEOUTS unchanged");
+  endtask
+
+  // A home fails with misses waiting on it; software aborts it by register or by a new epoch
+  task automatic test_abort(bit by_epoch);
+    logic [APB_DATA_W-1:0] status;
+    cha_line_t lost[$];
+    cha_line_t waiting[$];
+    int unsigned victim_home;
+    longint unsigned errors_before;
+    victim_home = (RC_HOMES > 2) ? 2 : 0;
+    lively_homes();
+    for (int h = 0; h < RC_HOMES; h++) homes[h].recall_per_mille = 0;
+    start(0.9);
+    apb.write(RC_REG_IRQ_ENABLE, 32'hf0);
+    random_traffic(1200);
+    wait_sent(30000);
+    drain(20000, "traffic before the failure");
+
+    // Lines the failed home will lose, and misses that will wait on it
+    add_set_lines(lost, victim_home, 11, 4, 500);
+    foreach (lost[i]) send(ACC_STORE, lost[i], i % 2);
+    drain(3000, "lines of the home that fails");
+    homes[victim_home].fail_now();
+    wait_cycles(2);
+    add_set_lines(waiting, victim_home, 12, 5, 600);
+    foreach (waiting[i]) send(i % 2 ? ACC_STORE : ACC_LOAD, waiting[i], 0);
+    foreach (lost[i]) send(ACC_LOAD, lost[i], i % 2);
+    wait_cycles(400);
+    if (scoreboard.outstanding_of_home(victim_home) != waiting.size())
+      fail($sformatf("%0d requests wait on the failed home, expected the %0d misses",
+                     scoreboard.outstanding_of_home(victim_home), waiting.size()));
+
+    // Abort
+    errors_before = scoreboard.error_responses;
+    scoreboard.abort_home(victim_home);
+    if (by_epoch) homes[victim_home].enable();
+    else apb.write(RC_REG_HOME_CMD, 32'h1 << victim_home);
+    apb.read(RC_REG_HOME_STATUS, status);
+    note($sformatf("HOME_STATUS 0x%08h right after the abort", status));
+    drain(3000, "requests of the aborted home");
+    if (scoreboard.error_responses - errors_before != waiting.size())
+      fail($sformatf("%0d error responses after the abort, expected %0d",
+                     scoreboard.error_responses - errors_before, waiting.size()));
+    wait_cycles(10);
+    apb.expect_read(RC_REG_HOME_STATUS, 0, 32'hf, "ABORT_BUSY after the waiting requests ended");
+    apb.expect_read(RC_REG_IRQ_STATUS, 32'h10 << victim_home, 32'hf0, "abort done interrupt");
+    if (!irq) fail("irq_o low with the abort done interrupt enabled");
+    apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * victim_home), 0, '1, "lines of the aborted home");
+
+    // The home comes back: lost lines read as poison, everything else as before
+    if (!by_epoch) homes[victim_home].enable();
+    wait_cycles(REGION_CREDITS + 4);
+    foreach (lost[i]) send(ACC_LOAD, lost[i], 0);
+    foreach (waiting[i]) send(ACC_LOAD, waiting[i], 1);
+    random_traffic(600);
+    wait_sent(30000);
+    drain(20000, "traffic after the abort");
+    recall_everything(20000);
+  endtask
+
+  // Port disable: ready closes, requests in the cache complete, REQS falls to 0
+  task automatic test_port_disable();
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned taken;
+    lively_homes();
+    start(0.5);
+    random_traffic(100000);
+    wait_cycles(1500);
+    apb.write(RC_REG_FAB_CTRL, 0);
+    wait_cycles(30);
+    taken = scoreboard.accepted;
+    for (int i = 0; i < 400; i++) begin
+      read_status(status);
+      if ((status & STATUS_REQS) == 0) break;
+    end
+    if ((status & (STATUS_REQS | STATUS_PORT_READY)) != 0)
+      fail($sformatf("FAB_STATUS 0x%08h after disabling the port and waiting", status));
+    wait_cycles(200);
+    if (scoreboard.accepted != taken) fail("requests taken with the port disabled");
+    if (scoreboard.outstanding.size() != 0) scoreboard.report_outstanding("port disabled");
+    enable_port();
+    agent.send_limit = agent.sent + 500;
+    wait_sent(20000);
+    drain(20000, "after the port was enabled again");
+  endtask
+
+  // Reload: stop the port, recall everything, reset the fabric with its clock stopped, new epochs
+  task automatic test_reload();
+    logic [APB_DATA_W-1:0] status;
+    lively_homes();
+    start(1.2);
+    random_traffic(1500);
+    wait_sent(40000);
+    apb.write(RC_REG_FAB_CTRL, 0);
+    for (int i = 0; i < 400; i++) begin
+      read_status(status);
+      if ((status & STATUS_REQS) == 0) break;
+    end
+    if ((status & STATUS_REQS) != 0) fail($sformatf("REQS does not fall to 0: FAB_STATUS 0x%08h", status));
+    drain(100, "reload");
+    for (int h = 0; h < RC_HOMES; h++) homes[h].recall_per_mille = 0;
+    recall_everything(20000);
+
+    // Fabric reset with its clock stopped, as while a new accelerator loads
+    fab_clk_run = 0;
+    fab_rst_n = 1'b0;
+    agent.fabric_reset();
+    wait_cycles(50);
+    read_status(status);
+    if (!(status & STATUS_FAB_IN_RESET)) fail($sformatf("FAB_STATUS 0x%08h: fabric reset not seen", status));
+    fab_clk_run = 1;
+    wait_fab_cycles(3);
+    @(posedge fab_clk);
+    fab_rst_n <= 1'b1;
+    for (int h = 0; h < RC_HOMES; h++) begin
+      scoreboard.abort_home(h);
+      homes[h].enable();
+    end
+    wait_cycles(REGION_CREDITS + 8);
+    for (int h = 0; h < RC_HOMES; h++)
+      apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * h), 0, '1, "lines after the reload");
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 0, 32'hffff_000f, "no record from the reload");
+    enable_port();
+    random_traffic(1500);
+    wait_sent(40000);
+    drain(20000, "after the reload");
+    if (scoreboard.lenient_errors != 0) fail("error responses in the reload, where nothing was outstanding");
+    recall_everything(20000);
+  endtask
+
+  // A1: burst of misses to one home at its request limit with no credits, every fill displacing a
+  // dirty victim; no home timeout may fire, and the acknowledge latency is measured
+  task automatic test_a1_ack_at_limit();
+    cha_line_t victims[$];
+    cha_line_t burst[$];
+    start(1.0);
+    for (int s = 0; s < 4; s++) add_set_lines(victims, 0, 20 + s, RC_WAYS, 100);
+    warm(victims, 1);
+    homes[0].tracker_limit = 6;
+    homes[0].grant_min = 20;
+    homes[0].grant_max = 40;
+    homes[0].answer_timeout = 1000;
+    for (int s = 0; s < 4; s++) add_set_lines(burst, 0, 20 + s, RC_WAYS, 200);
+    foreach (burst[i]) send(ACC_LOAD, burst[i], i % 2);
+    drain(20000, "burst at the request limit");
+    settle_homes(5000);
+    if (homes[0].writebacks + homes[0].stale_completions < burst.size())
+      fail($sformatf("%0d writebacks for %0d dirty victims", homes[0].writebacks, burst.size()));
+    figure_at_most("RSP_ACK after the second grant beat, home at its request limit",
+                   homes[0].ack_latency_max, 4, "cycles");
+  endtask
+
+  // A3: recalls of victims whose writeback or evict waits for a credit
+  task automatic test_a3_recall_held_victim();
+    cha_line_t old_lines[$];
+    cha_line_t new_lines[$];
+    longint unsigned writebacks_before;
+    longint unsigned evicts_before;
+    start(1.0);
+    for (int dirty = 1; dirty >= 0; dirty--) begin
+      old_lines.delete();
+      new_lines.delete();
+      add_set_lines(old_lines, 0, 30 + dirty, RC_WAYS, 100);
+      add_set_lines(new_lines, 0, 30 + dirty, RC_WAYS, 200);
+      warm(old_lines, dirty);
+      homes[0].credit_hold = 1;
+      writebacks_before = homes[0].writebacks + homes[0].stale_completions;
+      evicts_before = homes[0].evicts;
+      foreach (new_lines[i]) send(ACC_LOAD, new_lines[i], 0);
+      drain(5000, "fills with victims held for credits");
+      wait_cycles(20);
+      foreach (old_lines[i]) void'(homes[0].recall(old_lines[i]));
+      settle_homes(3000);
+      homes[0].credit_hold = 0;
+      wait_cycles(300);
+      settle_homes(3000);
+      foreach (old_lines[i]) begin
+        foreach (homes[0].writeback_lines[j])
+          if (homes[0].writeback_lines[j] == old_lines[i])
+            fail($sformatf("writeback of line 0x%0h sent after its recall took it", old_lines[i]));
+        foreach (homes[0].evict_lines[j])
+          if (homes[0].evict_lines[j] == old_lines[i])
+            fail($sformatf("evict of line 0x%0h sent after its recall took it", old_lines[i]));
+      end
+      if (homes[0].stale_completions != 0)
+        fail($sformatf("%0d stale writebacks or evicts: a held victim was sent after its recall",
+                       homes[0].stale_completions));
+      note($sformatf("%s victims: %0d recalls with data, %0d writebacks and %0d evicts sent",
+                     dirty ? "dirty" : "clean", homes[0].recall_data_answers,
+                     homes[0].writebacks + homes[0].stale_completions - writebacks_before,
+                     homes[0].evicts - evicts_before));
+    end
+    if (homes[0].recall_data_answers != RC_WAYS)
+      fail($sformatf("%0d recalls answered with data, expected the %0d dirty lines",
+                     homes[0].recall_data_answers, RC_WAYS));
+  endtask
+
+  // A4: three loads of a line, its recall right after the acknowledge, at several delays
+  task automatic test_a4_recall_before_replay();
+    cha_line_t line;
+    start(1.0);
+    for (int delay = 0; delay < 10; delay++) begin
+      line = make_line(delay % RC_HOMES, 40, 300 + delay);
+      homes[delay % RC_HOMES].recall_after_ack = delay;
+      send(ACC_LOAD, line, 0);
+      send(ACC_STORE, line, 1, 32'h0f0f_00ff);
+      send(ACC_LOAD, line, 1);
+      send(ACC_LOAD, line, 0);
+      drain(3000, $sformatf("loads with a recall %0d cycles after the acknowledge", delay));
+      homes[delay % RC_HOMES].recall_after_ack = -1;
+      settle_homes(2000);
+    end
+  endtask
+
+  // A6: grants with poison and no error are filled, acknowledged and returned with their poison
+  task automatic test_a6_poisoned_grant();
+    cha_line_t lines[$];
+    line_value_t value;
+    start(1.0);
+    add_lines(lines, 16, 4000);
+    foreach (lines[i]) begin
+      value = ref_model.memory_value(lines[i]);
+      value.poison = (i % 2) ? '1 : line_poison_t'(i * 37 + 1);
+      void'(ref_model.rewrite_memory(lines[i], value));
+    end
+    foreach (lines[i]) begin
+      send(ACC_LOAD, lines[i], 0);
+      send(ACC_LOAD, lines[i], 1);
+    end
+    drain(5000, "poisoned grants");
+    settle_homes(2000);
+    for (int h = 0; h < RC_HOMES; h++)
+      if (homes[h].acks != homes[h].grants) fail($sformatf("home %0d: %0d grants, %0d acknowledges", h,
+                                                           homes[h].grants, homes[h].acks));
+    if (scoreboard.error_responses != 0) fail("a poisoned grant was taken for an error answer");
+    if (scoreboard.poisoned_loads == 0) fail("no load returned poison");
+    for (int h = 0; h < RC_HOMES; h++)
+      apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * h), 16 / RC_HOMES, '1, "poisoned lines installed");
+  endtask
+
+  // A8: poison word by word through fills, partial and whole-word stores, writeback and recall
+  task automatic test_a8_poison_words();
+    cha_line_t line;
+    cha_line_t evicted;
+    cha_line_t fillers[$];
+    line_value_t value;
+    start(1.0);
+    line = make_line(0, 50, 11);
+    evicted = make_line(1, 51, 12);
+    value = ref_model.memory_value(line);
+    value.poison = 8'b0011_0011;
+    void'(ref_model.rewrite_memory(line, value));
+    value = ref_model.memory_value(evicted);
+    value.poison = 8'b1100_0110;
+    void'(ref_model.rewrite_memory(evicted, value));
+
+    // Loads, a partial store into a poisoned word, a whole-word store, loads again
+    send(ACC_LOAD, line, 0);
+    send(ACC_LOAD, line, 1);
+    send(ACC_STORE, line, 0, 32'h0000_000f);
+    send(ACC_STORE, line, 0, 32'h0000_ff00);
+    send(ACC_STORE, line, 1, 32'h00ff_00f0);
+    send(ACC_LOAD, line, 0);
+    send(ACC_LOAD, line, 1);
+    send(ACC_STORE, evicted, 1, 32'hff00_0000);
+    send(ACC_STORE, evicted, 0, 32'h0000_0f00);
+    drain(3000, "poison stores");
+
+    // Recall data of one line, writeback data of the other
+    void'(homes[0].recall(line));
+    add_set_lines(fillers, 1, 51, RC_WAYS + 1, 700);
+    foreach (fillers[i]) send(ACC_LOAD, fillers[i], 0);
+    drain(5000, "fills that displace the poisoned line");
+    settle_homes(3000);
+    if (homes[0].recall_data_answers != 1) fail("the poisoned dirty line was not recalled with data");
+    if (homes[1].writebacks == 0) fail("the poisoned dirty line was not written back");
+    send(ACC_LOAD, line, 0);
+    send(ACC_LOAD, evicted, 1);
+    drain(3000, "poisoned lines fetched again");
+  endtask
+
+  // A9: 32 misses in flight, hits running beside them
+  task automatic test_a9_misses_with_hits();
+    cha_line_t hot[$];
+    cha_line_t cold[$];
+    int unsigned in_flight;
+    int unsigned in_flight_max;
+    longint unsigned hits_before;
+    longint unsigned window_start;
+    longint unsigned hits_in_window;
+    start(1.0);
+    add_lines(hot, 16, 60);
+    warm(hot, 0);
+    for (int h = 0; h < RC_HOMES; h++) begin
+      homes[h].grant_min = 700;
+      homes[h].grant_max = 760;
+    end
+    for (int i = 0; i < RC_MISS; i++) send(ACC_LOAD, make_line(i % RC_HOMES, 30 + i / RC_HOMES, 900), 0);
+    agent.lines = hot;
+    agent.store_per_mille = 300;
+    agent.partial_per_mille = 0;
+    agent.valid_per_mille = 1000;
+    agent.ready_per_mille = 1000;
+    agent.max_outstanding = RC_TAGS;
+    agent.send_limit = 0;
+    agent.sending = 1;
+    in_flight_max = 0;
+    hits_before = 0;
+    window_start = 0;
+    for (int i = 0; i < 600; i++) begin
+      @(posedge clk);
+      in_flight = 0;
+      for (int h = 0; h < RC_HOMES; h++) in_flight += homes[h].misses_in_flight;
+      if (in_flight > in_flight_max) in_flight_max = in_flight;
+      if (in_flight == RC_MISS && window_start == 0) begin
+        window_start = cycle;
+        hits_before = scoreboard.responded;
+      end
+    end
+    hits_in_window = scoreboard.responded - hits_before;
+    agent.sending = 0;
+    figure_at_least("misses in flight", in_flight_max, RC_MISS, "misses");
+    note($sformatf("%0d hits answered in %0d cycles with %0d misses in flight", hits_in_window,
+                   cycle - window_start, in_flight_max));
+    if (window_start == 0 || hits_in_window < 100) fail("hits did not run beside the misses in flight");
+    drain(5000, "misses in flight");
+  endtask
+
+  // A10: recall latency while fills of all homes arrive together
+  task automatic test_a10_recall_during_fills();
+    cha_line_t owned[$];
+    cha_line_t burst[$];
+    int unsigned latencies_before;
+    start(1.0);
+    add_lines(owned, 64, 70);
+    warm(owned, 1);
+    for (int h = 0; h < RC_HOMES; h++) begin
+      homes[h].grant_min = 150;
+      homes[h].grant_max = 150;
+    end
+    add_lines(burst, RC_MISS, 2000);
+    foreach (burst[i]) send(ACC_LOAD, burst[i], 0);
+    wait_cycles(140);
+
+    // One recall at a time through the fill burst
+    latencies_before = 0;
+    foreach (owned[i]) begin
+      int unsigned home;
+      home = home_of(owned[i]);
+      void'(homes[home].recall(owned[i]));
+      while (homes[home].lines[owned[i]].recall_queued) @(posedge clk);
+      if (i == 24) break;
+    end
+    drain(5000, "fill burst");
+    figure_at_most("recall answered after it is taken, during fills from every home",
+                   homes_recall_latency_max(), 12, "cycles");
+  endtask
+
+  function automatic int unsigned homes_recall_latency_max();
+    int unsigned worst = 0;
+    for (int h = 0; h < RC_HOMES; h++)
+      if (homes[h].recall_latency_max > worst) worst = homes[h].recall_latency_max;
+    return worst;
+  endfunction
+
+  // Recall latency, one recall at a time, with the fabric busy and with its clock stopped
+  task automatic test_recall_latency();
+    cha_line_t owned[$];
+    int unsigned running_max;
+    start(1.0);
+    add_lines(owned, 48, 80);
+    warm(owned, 0);
+    foreach (owned[i]) if (i % 2) send(ACC_STORE, owned[i], 1);
+    drain(3000, "dirty half");
+    random_traffic(100000);
+    agent.lines.delete();
+    add_lines(agent.lines, 32, 8000);
+    for (int i = 0; i < 24; i++) begin
+      int unsigned home;
+      home = home_of(owned[i]);
+      void'(homes[home].recall(owned[i]));
+      while (homes[home].lines[owned[i]].recall_queued) @(posedge clk);
+      wait_cycles(5);
+    end
+    running_max = homes_recall_latency_max();
+    figure_at_most("recall answered after it is taken, fabric running", running_max, 12, "cycles");
+    agent.sending = 0;
+    wait_cycles(100);
+    fab_clk_run = 0;
+    for (int h = 0; h < RC_HOMES; h++) homes[h].recall_latency_max = 0;
+    for (int i = 24; i < 48; i++) begin
+      int unsigned home;
+      home = home_of(owned[i]);
+      void'(homes[home].recall(owned[i]));
+      while (homes[home].lines[owned[i]].recall_queued) @(posedge clk);
+      wait_cycles(5);
+    end
+    figure_at_most("recall answered after it is taken, fabric clock stopped",
+                   homes_recall_latency_max(), 12, "cycles");
+    fab_clk_run = 1;
+  endtask
+
+  // Dirty recalls of one home back to back
+  task automatic test_recall_rate();
+    cha_line_t owned[$];
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned count;
+    start(1.0);
+    for (int s = 0; s < 16; s++) add_set_lines(owned, 0, s, RC_WAYS, 100);
+    warm(owned, 1);
+    count = owned.size();
+    foreach (owned[i]) void'(homes[0].recall(owned[i]));
+    first = cycle;
+    settle_homes(20000);
+    last = homes[0].recall_answer_cycles[homes[0].recall_answer_cycles.size() - 1];
+    if (homes[0].recall_data_answers != count)
+      fail($sformatf("%0d recalls answered with data, expected %0d", homes[0].recall_data_answers, count));
+    figure_at_least("dirty recalls of one home back to back", ratio_of(count, last - first), 0.45,
+                    "lines per cycle");
+  endtask
+
+  // Hits at equal clocks: loads and full-beat stores, then partial stores
+  task automatic test_hit_rate(bit partial);
+    cha_line_t hot[$];
+    longint unsigned accepted_start;
+    longint unsigned cycle_start;
+    longint unsigned count;
+    int unsigned conflicts;
+    acc_txn_t txn;
+    start(1.0);
+    add_lines(hot, 64, 90);
+    warm(hot, 0);
+    count = 3000;
+    conflicts = 0;
+    for (longint unsigned i = 0; i < count + 200; i++) begin
+      txn = request((i % 3 == 0) ? ACC_STORE : ACC_LOAD, hot[(i * 7) % hot.size()], i[0]);
+      if (partial) begin
+        txn.opcode = ACC_STORE;
+        txn.byte_en = (agent.rng.next() | 32'h0000_00f0) & 32'hfffe_fffe;
+        // Every 16th store is followed by a load of the same line and beat
+        if (i % 16 == 15 && i >= 200 && i < count + 200) begin
+          agent.directed.push_back(txn);
+          txn.opcode = ACC_LOAD;
+          txn.byte_en = '0;
+          conflicts++;
+          i++;
+        end
+      end
+      agent.directed.push_back(txn);
+    end
+    agent.ready_per_mille = 1000;
+    while (agent.sent < 200) @(posedge fab_clk);
+    accepted_start = scoreboard.accepted;
+    cycle_start = fab_cycle;
+    while (scoreboard.accepted < accepted_start + count && agent.directed.size() != 0) @(posedge fab_clk);
+    if (partial)
+      figure_at_least("partial store hits, fabric clock equal to home clock",
+                      ratio_of(scoreboard.accepted - accepted_start, fab_cycle - cycle_start),
+                      real'(count) / real'(count + conflicts), "requests per cycle");
+    else
+      figure_at_least("hits of loads and full-beat stores, fabric clock equal to home clock",
+                      ratio_of(scoreboard.accepted - accepted_start, fab_cycle - cycle_start), 1.0,
+                      "requests per cycle");
+    drain(5000, "hit stream");
+  endtask
+
+  // Streaming load misses with a full cache against homes that answer in 80 cycles
+  task automatic test_stream(int unsigned beats);
+    longint unsigned warm_lines;
+    longint unsigned measured;
+    longint unsigned acks_at_start;
+    longint unsigned cycle_start;
+    longint unsigned acks;
+    start(1.0);
+    for (int h = 0; h < RC_HOMES; h++) begin
+      homes[h].grant_min = 80;
+      homes[h].grant_max = 80;
+      homes[h].comp_min = 80;
+      homes[h].comp_max = 80;
+    end
+    warm_lines = RC_SETS * RC_WAYS;
+    measured = RC_SETS * RC_WAYS;
+    for (longint unsigned i = 0; i < warm_lines + measured + 64; i++) begin
+      cha_line_t line;
+      line = make_line(i % RC_HOMES, (i / RC_HOMES) % HOME_SETS, 5000 + i / RC_SETS);
+      for (int b = 0; b < beats; b++) agent.directed.push_back(request(ACC_LOAD, line, b[0]));
+    end
+    agent.ready_per_mille = 1000;
+    acks_at_start = 0;
+    cycle_start = 0;
+    forever begin
+      @(posedge clk);
+      acks = 0;
+      for (int h = 0; h < RC_HOMES; h++) acks += homes[h].acks;
+      if (cycle_start == 0 && acks >= warm_lines) begin
+        cycle_start = cycle;
+        acks_at_start = acks;
+      end
+      if (cycle_start != 0 && acks >= acks_at_start + measured) break;
+      if (cycle > watchdog_limit - 1000) break;
+    end
+    figure_at_least($sformatf("streaming load misses, %0d beat%s a line, full cache", beats,
+                              beats > 1 ? "s" : ""), ratio_of(acks - acks_at_start, cycle - cycle_start),
+                    beats > 1 ? 0.25 : 0.33, "lines per cycle");
+    agent.directed.delete();
+    drain(10000, "streaming misses");
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "rc_random_r025": test_random(0.25, 1500, 0);
+      "rc_random_r050": test_random(0.5, 2500, 0);
+      "rc_random_r090": test_random(0.9, 3000, 0);
+      "rc_random_r100": test_random(1.0, 3000, 0);
+      "rc_random_r120": test_random(1.2, 3000, 0);
+      "rc_random_stopped": test_random(0.9, 2500, 1);
+      "rc_random_start": test_random(1.0, 1500, 0);
+      "rc_reset_traffic": test_reset_traffic();
+      "rc_fab_reset_traffic": test_fab_reset_traffic();
+      "rc_reset_first_cycle": test_reset_first_cycle();
+      "rc_regs": test_regs();
+      "rc_errlog": test_errlog();
+      "rc_timeout": test_timeout();
+      "rc_abort_cmd": test_abort(0);
+      "rc_abort_epoch": test_abort(1);
+      "rc_port_disable": test_port_disable();
+      "rc_reload": test_reload();
+      "rc_a1_ack_at_limit": test_a1_ack_at_limit();
+      "rc_a3_recall_held_victim": test_a3_recall_held_victim();
+      "rc_a4_recall_before_replay": test_a4_recall_before_replay();
+      "rc_a6_poisoned_grant": test_a6_poisoned_grant();
+      "rc_a7_tag_reuse": test_a7_tag_reuse();
+      "rc_a8_poison_words": test_a8_poison_words();
+      "rc_a9_misses_with_hits": test_a9_misses_with_hits();
+      "rc_a10_recall_during_fills": test_a10_recall_during_fills();
+      "rc_hit_rate": test_hit_rate(0);
+      "rc_partial_hit_rate": test_hit_rate(1);
+      "rc_stream_one_beat": test_stream(1);
+      "rc_stream_two_beats": test_stream(2);
+      "rc_recall_latency": test_recall_latency();
+      "rc_recall_rate": test_recall_rate();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
