@@ -131,6 +131,8 @@ class cha_rc_home_model;
   int unsigned recall_latency_max;
   longint unsigned ack_cycles[$];
   longint unsigned recall_answer_cycles[$];
+  longint unsigned recall_sent_cycles[$];
+  longint unsigned recall_done_cycles[$];
   int unsigned recall_latencies[$];
   cha_line_t writeback_lines[$];
   cha_line_t evict_lines[$];
@@ -522,6 +524,7 @@ class cha_rc_home_model;
     end
     set_owner(txn.line, 0);
     end_txn(txn);
+    recall_done_cycles.push_back(cycle);
     if (rng.chance(rewrite_per_mille)) begin
       value.data = {rng.beat(), rng.beat()};
       for (int w = 0; w < LINE_WORDS; w++) value.poison[w] = rng.chance(rewrite_poison_per_mille);
@@ -698,6 +701,7 @@ class cha_rc_home_model;
     // Retire what the cache took
     if (vif.snp_valid && vif.snp_ready && snp_q.size() != 0) begin
       snp_q[0].txn.sent_cycle = cycle;
+      recall_sent_cycles.push_back(cycle);
       snp_q[0].txn.waiting_since = cycle;
       void'(snp_q.pop_front());
       snp_presenting = 0;

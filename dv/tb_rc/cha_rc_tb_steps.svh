@@ -131,14 +131,18 @@
     end
   endtask
 
-  // Recall every line the homes see as owned and check what comes back
+  // Recall every line the homes see as owned and check what comes back; a fill acknowledged
+  // meanwhile is caught by the next round
   task automatic recall_everything(int unsigned limit);
     cha_line_t owned[$];
-    for (int h = 0; h < RC_HOMES; h++) begin
-      if (homes[h].failed) continue;
-      owned.delete();
-      foreach (homes[h].owner[line]) owned.push_back(line);
-      foreach (owned[i]) while (!homes[h].recall(owned[i])) @(posedge clk);
+    for (int round = 0; round < 4; round++) begin
+      settle_homes(limit);
+      for (int h = 0; h < RC_HOMES; h++) begin
+        if (homes[h].failed) continue;
+        owned.delete();
+        foreach (homes[h].owner[line]) owned.push_back(line);
+        foreach (owned[i]) while (!homes[h].recall(owned[i])) @(posedge clk);
+      end
     end
     settle_homes(limit);
     for (int h = 0; h < RC_HOMES; h++)

@@ -455,6 +455,7 @@
   // Reload: stop the port, recall everything, reset the fabric with its clock stopped, new epochs
   task automatic test_reload();
     logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] log_status;
     lively_homes();
     start(1.2);
     random_traffic(1500);
@@ -468,6 +469,7 @@
     drain(100, "reload");
     for (int h = 0; h < RC_HOMES; h++) homes[h].recall_per_mille = 0;
     recall_everything(20000);
+    apb.read(RC_REG_ERRLOG_STATUS, log_status);
 
     // Fabric reset with its clock stopped, as while a new accelerator loads
     fab_clk_run = 0;
@@ -487,7 +489,7 @@
     wait_cycles(REGION_CREDITS + 8);
     for (int h = 0; h < RC_HOMES; h++)
       apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * h), 0, '1, "lines after the reload");
-    apb.expect_read(RC_REG_ERRLOG_STATUS, 0, 32'hffff_000f, "no record from the reload");
+    apb.expect_read(RC_REG_ERRLOG_STATUS, log_status, '1, "no record from the reload");
     enable_port();
     random_traffic(1500);
     wait_sent(40000);
@@ -768,7 +770,7 @@
     fab_clk_run = 1;
   endtask
 
-  // Dirty recalls of one home back to back
+  // Dirty recalls of one home back to back, from the first recall taken to the last data beat
   task automatic test_recall_rate();
     cha_line_t owned[$];
     longint unsigned first;
@@ -778,13 +780,13 @@
     for (int s = 0; s < 16; s++) add_set_lines(owned, 0, s, RC_WAYS, 100);
     warm(owned, 1);
     count = owned.size();
-    foreach (owned[i]) void'(homes[0].recall(owned[i]));
-    first = cycle;
+    foreach (owned[i]) while (!homes[0].recall(owned[i])) @(posedge clk);
     settle_homes(20000);
-    last = homes[0].recall_answer_cycles[homes[0].recall_answer_cycles.size() - 1];
     if (homes[0].recall_data_answers != count)
       fail($sformatf("%0d recalls answered with data, expected %0d", homes[0].recall_data_answers, count));
-    figure_at_least("dirty recalls of one home back to back", ratio_of(count, last - first), 0.45,
+    first = homes[0].recall_sent_cycles[0];
+    last = homes[0].recall_done_cycles[homes[0].recall_done_cycles.size() - 1];
+    figure_at_least("dirty recalls of one home back to back", ratio_of(count, last - first + 1), 0.45,
                     "lines per cycle");
   endtask
 
@@ -875,6 +877,34 @@
     drain(10000, "streaming misses");
   endtask
 
+  // Load hit and unconflicted miss latencies inside the cache, one request at a time
+  task automatic test_pipe_latency();
+    cha_line_t hot[$];
+    cha_line_t cold[$];
+    start(1.0);
+    add_lines(hot, 16, 110);
+    add_lines(cold, 16, 120);
+    warm(hot, 0);
+    u_dut.u_cha_rc_tb_probe.clear();
+    foreach (hot[i]) begin
+      send(ACC_LOAD, hot[i], i % 2);
+      drain(200, "load hit");
+    end
+    if (u_dut.u_cha_rc_tb_probe.responses != hot.size())
+      fail($sformatf("probe saw %0d of %0d responses", u_dut.u_cha_rc_tb_probe.responses, hot.size()));
+    figure_at_most("load hit, request entering the pipeline to response entering the crossing",
+                   u_dut.u_cha_rc_tb_probe.response_latency_max, 5, "cycles");
+    u_dut.u_cha_rc_tb_probe.clear();
+    foreach (cold[i]) begin
+      send(ACC_LOAD, cold[i], 0);
+      drain(500, "unconflicted miss");
+    end
+    if (u_dut.u_cha_rc_tb_probe.read_owns != cold.size())
+      fail($sformatf("probe saw %0d of %0d read-owns", u_dut.u_cha_rc_tb_probe.read_owns, cold.size()));
+    figure_at_most("unconflicted miss, request entering the pipeline to OP_READ_OWN, credit held",
+                   u_dut.u_cha_rc_tb_probe.read_own_latency_max, 4, "cycles");
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "rc_random_r025": test_random(0.25, 1500, 0);
@@ -908,6 +938,7 @@
       "rc_stream_two_beats": test_stream(2);
       "rc_recall_latency": test_recall_latency();
       "rc_recall_rate": test_recall_rate();
+      "rc_pipe_latency": test_pipe_latency();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
