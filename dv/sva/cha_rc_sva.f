@@ -1,1 +1,3 @@
+dv/sva/cha_rc_cdc_checker.sv
+dv/sva/cha_rc_regs_checker.sv
 dv/sva/cha_rc_top_checker.sv
