@@ -162,9 +162,17 @@ module cha_rc_tb;
   `include "cha_rc_tb_steps.svh"
   `include "cha_rc_tb_tests.svh"
 
+  // Both resets fall just after time zero, so the design sees an asserting edge whatever state it
+  // starts in
   initial begin
+    rst_n = 1'b1;
+    fab_rst_n = 1'b1;
+    #0.005;
     rst_n = 1'b0;
     fab_rst_n = 1'b0;
+  end
+
+  initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "rc_random_r100";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     run_seed = seed;
