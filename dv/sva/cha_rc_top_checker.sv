@@ -136,7 +136,9 @@ module cha_rc_top_checker
     assert property (@(posedge clk) !rst_n |-> !home_req_valid_o[h] && !home_snp_ready_o[h]
                      && !home_rsp_in_ready_o[h] && !home_dat_in_ready_o[h]
                      && !home_rsp_out_valid_o[h] && !home_dat_out_valid_o[h])
-    else report($sformatf("home %0d: port open in reset", h));
+    else report($sformatf("home %0d: port open in reset (request valid %0b, ready of recall %0b, completion %0b, data %0b, valid of response %0b, data %0b)",
+                h, home_req_valid_o[h], home_snp_ready_o[h], home_rsp_in_ready_o[h],
+                home_dat_in_ready_o[h], home_rsp_out_valid_o[h], home_dat_out_valid_o[h]));
 
     // Requests: a credit, the current epoch, a legal opcode, a line of this home
     a_req_credit :

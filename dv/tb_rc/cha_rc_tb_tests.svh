@@ -294,7 +294,7 @@
     drain(3000, "error answers");
     wait_cycles(8);
     apb.expect_read(RC_REG_ERRLOG_STATUS, 3, '1, "three records");
-    apb.expect_read(RC_REG_IRQ_STATUS, 32'h1, '1, "record interrupt");
+    apb.expect_read(RC_REG_IRQ_STATUS, 32'h1, 32'h7, "record interrupt");
     if (!irq) fail("irq_o low with a record logged and its interrupt enabled");
     apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_ERROR_ANSWERS, 3, '1, "ERROR_ANSWERS");
     for (int i = 0; i < 3; i++) begin
@@ -310,7 +310,7 @@
     end
     apb.expect_read(RC_REG_ERRLOG_INFO, 0, 32'h8000_0000, "empty log");
     apb.write(RC_REG_IRQ_STATUS, 32'h1);
-    apb.expect_read(RC_REG_IRQ_STATUS, 0, '1, "record interrupt cleared");
+    apb.expect_read(RC_REG_IRQ_STATUS, 0, 32'h7, "record interrupt cleared");
 
     // Overflow: twelve more records into a log of eight
     refused.delete();
@@ -319,7 +319,7 @@
     drain(3000, "error answers");
     wait_cycles(8);
     apb.expect_read(RC_REG_ERRLOG_STATUS, (4 << 16) | RC_LOG_DEPTH, '1, "full log with four lost");
-    apb.expect_read(RC_REG_IRQ_STATUS, 32'h3, '1, "record and overflow interrupts");
+    apb.expect_read(RC_REG_IRQ_STATUS, 32'h3, 32'h7, "record and overflow interrupts");
     total = 0;
     for (int i = 0; i < 16; i++) begin
       apb.read(RC_REG_ERRLOG_INFO, info);
@@ -331,7 +331,7 @@
     apb.expect_read(RC_REG_ERRLOG_STATUS, 4 << 16, '1, "lost count kept after the pops");
     apb.write(RC_REG_IRQ_STATUS, 32'h3);
     wait_cycles(3);
-    if (irq) fail("irq_o high after clearing every status bit");
+    if (irq) fail("irq_o high after clearing every enabled status bit");
   endtask
 
   // Miss timeout: reported once between one and two periods, entry kept; 0 turns it off
@@ -399,6 +399,7 @@
                      scoreboard.outstanding_of_home(victim_home), waiting.size()));
 
     // Abort
+    apb.write(RC_REG_IRQ_STATUS, 32'hf0);
     errors_before = scoreboard.error_responses;
     scoreboard.abort_home(victim_home);
     if (by_epoch) homes[victim_home].enable();
