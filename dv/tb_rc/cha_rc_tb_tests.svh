@@ -440,7 +440,7 @@
     taken = scoreboard.accepted;
     for (int i = 0; i < 400; i++) begin
       read_status(status);
-      if ((status & STATUS_REQS) == 0) break;
+      if ((status & (STATUS_REQS | STATUS_PORT_READY)) == 0) break;
     end
     if ((status & (STATUS_REQS | STATUS_PORT_READY)) != 0)
       fail($sformatf("FAB_STATUS 0x%08h after disabling the port and waiting", status));
@@ -453,7 +453,7 @@
     drain(20000, "after the port was enabled again");
   endtask
 
-  // Reload: stop the port, recall everything, reset the fabric with its clock stopped, new epochs
+  // Reload: close the port, recall everything, reset the fabric with its clock stopped, new epochs
   task automatic test_reload();
     logic [APB_DATA_W-1:0] status;
     logic [APB_DATA_W-1:0] log_status;
@@ -464,9 +464,10 @@
     apb.write(RC_REG_FAB_CTRL, 0);
     for (int i = 0; i < 400; i++) begin
       read_status(status);
-      if ((status & STATUS_REQS) == 0) break;
+      if ((status & (STATUS_REQS | STATUS_PORT_READY)) == 0) break;
     end
-    if ((status & STATUS_REQS) != 0) fail($sformatf("REQS does not fall to 0: FAB_STATUS 0x%08h", status));
+    if ((status & (STATUS_REQS | STATUS_PORT_READY)) != 0)
+      fail($sformatf("port ready and REQS do not fall to 0: FAB_STATUS 0x%08h", status));
     drain(100, "reload");
     for (int h = 0; h < RC_HOMES; h++) homes[h].recall_per_mille = 0;
     recall_everything(20000);
