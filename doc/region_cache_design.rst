@@ -571,9 +571,10 @@ Answers, data and frees
 recalled one. ``RSP_COMP_DATAREQ`` keeps the tracker number and queues the
 entry for a data read. Reads are picked round-robin among the entries with data
 requested whose home has room, and each home holds one line (``wb_home_data_o``)
-until its home port takes it. A home port takes a line when it loads beat 0,
-and the next read for that home starts in the same cycle, so the lines of one
-home can leave one every two cycles while no recall reads the RAM. An error
+until its home port takes it. The home port takes a line in the cycle its beat 1
+leaves on the port, so the entry keeps the line in the CAM, and no read-own of
+the line can leave ahead of the data. The next read for that home starts in the
+same cycle, and the lines of one home leave about one every four cycles. An error
 answer (``error`` set) frees the entry and is logged as ``RC_ERR_ANSWER``. A
 completion that names no entry waiting for it is logged as ``RC_ERR_UNEXP_RSP``
 and changes nothing. A data request for an evict breaks the home's rules. The
@@ -609,7 +610,8 @@ Home ports
 ``cha_rc_home`` holds one ``cha_rc_home_port`` for each home and the recall
 picker in front of the pipeline. Every output toward a home comes from a flop,
 and every ready toward a home depends only on state, so no path runs from a
-home's inputs to its outputs.
+home's inputs to its outputs. The readies stay low in reset and in the first
+cycle after it.
 
 Credits, epoch and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -682,7 +684,8 @@ The data register takes, in this order:
 
 #. beat 1 of the line whose beat 0 it holds;
 #. beat 0 of the data of the recall answer at the head of the answer buffer;
-#. beat 0 of the writeback line offered by the writeback table.
+#. beat 0 of the writeback line offered by the writeback table, once the
+   previous writeback line has left.
 
 Beat 1 waits in a second register from the cycle beat 0 is loaded, so the two
 beats of a line always leave back to back. Every beat carries byte enables all

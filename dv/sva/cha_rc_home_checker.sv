@@ -44,7 +44,8 @@ module cha_rc_home_checker
     input logic                          answer_mine,
     input logic                          answer_rsp_want,
     input logic                          answer_push_ready,
-    input logic           [   PTR_W-1:0] queued
+    input logic           [   PTR_W-1:0] queued,
+    input logic                          open_q
 );
 
   // Count credits by the region rules, from the port alone
@@ -148,10 +149,14 @@ module cha_rc_home_checker
   // Recalls are taken whenever the queue has room
   a_snp_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !snp_ready_o |-> (queued == PTR_W'(RC_RECALL_DEPTH)));
+    open_q && !snp_ready_o |-> (queued == PTR_W'(RC_RECALL_DEPTH)));
 
   a_rsp_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_in_ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_in_ready_o == open_q);
+
+  // Closed for one cycle after reset
+  a_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> open_q);
 
   // The answer buffer has room for every answer
   a_answer_room :

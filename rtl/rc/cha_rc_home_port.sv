@@ -120,6 +120,17 @@ module cha_rc_home_port
     return rsp;
   endfunction
 
+  // Open the inbound channels one cycle after reset, so none accepts a transfer in reset
+  logic open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   // Epoch and abort
   cha_epoch_t epoch_q;
   logic epoch_changed;
@@ -226,7 +237,7 @@ module cha_rc_home_port
   assign queued = tail_q - issue_q;
   assign outstanding = issue_q - head_q;
   assign held = tail_q - head_q;
-  assign snp_ready_o = (queued < PTR_W'(RC_RECALL_DEPTH));
+  assign snp_ready_o = open_q && (queued < PTR_W'(RC_RECALL_DEPTH));
   assign snp_take = snp_valid_i && snp_ready_o;
   assign snp_line = rc_addr_line(snp_i.addr);
 
@@ -344,7 +355,7 @@ module cha_rc_home_port
   assign rsp_out_o = rsp_out_q;
 
   // Outbound data: recall answer data, then writeback data
-  // Beat 1 of a line waits in its own register from the cycle beat 0 is loaded, so the source
+  // Beat 1 of a line waits in its own register from the cycle beat 0 is loaded, so an answer
   // frees at once and an abort never leaves half a line.
   logic dat_out_valid_q;
   cha_dat_t dat_out_q;
@@ -354,13 +365,32 @@ module cha_rc_home_port
   logic answer_dat_want;
   logic answer_dat_now;
   logic wb_dat_now;
+  logic [1:0] wb_beats_left_q;
+  logic dat_sent;
 
   assign dat_load_ok = !dat_out_valid_q || dat_out_ready_i;
   assign answer_dat_want = answer_valid && answer_head.with_data && !head_data_done_q;
   assign answer_dat_now = answer_dat_want && dat_load_ok && !beat1_valid_q && !abort_o;
   assign wb_dat_now = !answer_dat_want && wb_data_valid_i && dat_load_ok && !beat1_valid_q
-      && !abort_o;
-  assign wb_data_ready_o = wb_dat_now;
+      && (wb_beats_left_q == '0) && !abort_o;
+
+  // Take a writeback line from the table only when its beat 1 leaves on the port
+  // The table keeps the entry, and with it the line in its CAM, until the data has left, so no
+  // read-own of the line can overtake the beats.
+  assign dat_sent = dat_out_valid_q && dat_out_ready_i;
+  assign wb_data_ready_o = (wb_beats_left_q == 2'd1) && dat_sent && !abort_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_beats_left_q <= '0;
+    end else if (abort_o) begin
+      wb_beats_left_q <= '0;
+    end else if (wb_dat_now) begin
+      wb_beats_left_q <= 2'd2;
+    end else if (dat_sent && (wb_beats_left_q != '0)) begin
+      wb_beats_left_q <= wb_beats_left_q - 2'd1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,15 +441,15 @@ module cha_rc_home_port
   logic tbl_rsp_valid_q;
   cha_rsp_t tbl_rsp_q;
 
-  assign rsp_in_ready_o = 1'b1;
+  assign rsp_in_ready_o = open_q;
   assign rsp_for_tables = (rsp_in_i.opcode == RSP_COMP) || (rsp_in_i.opcode == RSP_COMP_DATAREQ);
-  assign rsp_unexpected = rsp_in_valid_i && !rsp_for_tables;
+  assign rsp_unexpected = rsp_in_valid_i && rsp_in_ready_o && !rsp_for_tables;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_rsp_valid_q <= 1'b0;
     end else begin
-      tbl_rsp_valid_q <= rsp_in_valid_i && rsp_for_tables && !abort_o;
+      tbl_rsp_valid_q <= rsp_in_valid_i && rsp_in_ready_o && rsp_for_tables && !abort_o;
     end
   end
 
@@ -440,8 +470,8 @@ module cha_rc_home_port
   // verilator lint_on UNUSEDSIGNAL
 
   assign dat_for_wb = dat_in_i.txn_id[RC_TXN_TABLE_BIT];
-  assign dat_unexpected = dat_in_valid_i && dat_push_ready && dat_for_wb;
-  assign dat_in_ready_o = dat_push_ready;
+  assign dat_unexpected = dat_in_valid_i && dat_in_ready_o && dat_for_wb;
+  assign dat_in_ready_o = open_q && dat_push_ready;
 
   cha_fifo #(
       .T    (cha_dat_t),
@@ -450,7 +480,7 @@ module cha_rc_home_port
       .clk         (clk),
       .rst_n       (rst_n),
       .flush_i     (1'b0),
-      .push_valid_i(dat_in_valid_i && !dat_for_wb),
+      .push_valid_i(dat_in_valid_i && open_q && !dat_for_wb),
       .push_ready_o(dat_push_ready),
       .push_data_i (dat_in_i),
       .pop_valid_o (miss_dat_valid_o),

@@ -166,7 +166,6 @@ module cha_rc_home_port_tb;
   answer_t answers_pending[$];
   answer_t answers_rsp_expected[$];
   line_t answer_lines_expected[$];
-  line_t wb_lines_expected[$];
   line_t wb_data_offered[$];
   cha_rc_miss_req_t miss_offered[$];
   cha_rc_miss_req_t miss_expected[$];
@@ -250,7 +249,6 @@ module cha_rc_home_port_tb;
       if (miss_req_valid && miss_req_ready) miss_expected.push_back(miss_offered.pop_front());
       if (wb_req_valid && wb_req_ready) wb_expected.push_back(wb_offered.pop_front());
       if (miss_ack_valid && miss_ack_ready) acks_expected.push_back(acks_offered.pop_front());
-      if (wb_data_valid && wb_data_ready) wb_lines_expected.push_back(wb_data_offered.pop_front());
       if (miss_req_valid && wb_req_valid && (miss_req_ready || wb_req_ready)) both_waiting_sends++;
     end
     #1;
@@ -336,6 +334,10 @@ module cha_rc_home_port_tb;
   end
 
   always @(posedge clk) begin
+    if (rst_n && wb_data_valid && wb_data_ready) begin
+      check(dat_out_valid && dat_out_ready && dat_out.beat,
+            "writeback line taken as its beat 1 leaves");
+    end
     if (rst_n && dat_out_valid && dat_out_ready) begin
       check(dat_out.byte_en == '1, "data byte enables");
       check(dat_out.beat == beat0_seen, "beat order");
@@ -350,14 +352,15 @@ module cha_rc_home_port_tb;
         seen.line_data.data = {dat_out.data, beat0_q.data};
         seen.line_data.poison = {dat_out.poison, beat0_q.poison};
         check(beat0_q.trk_id == dat_out.trk_id, "beats of one line");
+        // A writeback line is taken from the table in the cycle its beat 1 leaves
         matched = 1'b0;
-        if (answer_lines_expected.size() > 0 && answer_lines_expected[0].trk == seen.trk
-            && answer_lines_expected[0].line_data == seen.line_data) begin
+        if (wb_data_valid && wb_data_ready) begin
+          matched = (wb_data_offered.size() > 0) && (wb_data_offered[0].trk == seen.trk)
+              && (wb_data_offered[0].line_data == seen.line_data);
+          if (wb_data_offered.size() > 0) void'(wb_data_offered.pop_front());
+        end else if (answer_lines_expected.size() > 0 && answer_lines_expected[0].trk == seen.trk
+                     && answer_lines_expected[0].line_data == seen.line_data) begin
           void'(answer_lines_expected.pop_front());
-          matched = 1'b1;
-        end else if (wb_lines_expected.size() > 0 && wb_lines_expected[0].trk == seen.trk
-                     && wb_lines_expected[0].line_data == seen.line_data) begin
-          void'(wb_lines_expected.pop_front());
           matched = 1'b1;
         end
         check(matched, $sformatf("data line of trk %0d matches no expected line", seen.trk));
@@ -421,7 +424,7 @@ module cha_rc_home_port_tb;
   task automatic wait_quiet(int limit);
     int waited;
     waited = 0;
-    while ((answers_rsp_expected.size() + answer_lines_expected.size() + wb_lines_expected.size()
+    while ((answers_rsp_expected.size() + answer_lines_expected.size()
             + wb_data_offered.size() + acks_offered.size() + acks_expected.size()
             + miss_offered.size() + wb_offered.size() + recalls_sent.size()) != 0
            && waited < limit) begin
