@@ -634,7 +634,10 @@ only, and the port then:
 * withdraws a registered request that has not yet left;
 * empties the recall queue and the answer buffer;
 * takes no acknowledge and no writeback data in that cycle;
-* logs ``RC_ERR_ABORT`` with the new epoch in the record's ID.
+* logs ``RC_ERR_ABORT`` if the home had a miss or writeback entry in that cycle.
+
+The writeback table reports its homes with an entry on ``wb_home_busy_o``, and
+the miss table reports its own on ``miss_home_busy_i``.
 
 Messages already in the output registers, including beat 1 of a line whose beat
 0 has been loaded, still leave. They carry the old epoch, and a home with a new

@@ -45,7 +45,7 @@ module cha_rc_home_checker
     input logic                          answer_rsp_want,
     input logic                          answer_push_ready,
     input logic           [   PTR_W-1:0] queued,
-    input logic                          open_q
+    input logic                          port_open
 );
 
   // Count credits by the region rules, from the port alone
@@ -149,14 +149,16 @@ module cha_rc_home_checker
   // Recalls are taken whenever the queue has room
   a_snp_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    open_q && !snp_ready_o |-> (queued == PTR_W'(RC_RECALL_DEPTH)));
+    port_open && !snp_ready_o |-> (queued == PTR_W'(RC_RECALL_DEPTH)));
 
   a_rsp_in_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_in_ready_o == open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_in_ready_o == port_open);
 
-  // Closed for one cycle after reset
-  a_open :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> open_q);
+  // Closed in reset
+  a_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+    !snp_ready_o && !rsp_in_ready_o && !dat_in_ready_o && !req_valid_o && !rsp_out_valid_o
+    && !dat_out_valid_o);
 
   // The answer buffer has room for every answer
   a_answer_room :

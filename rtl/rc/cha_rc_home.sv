@@ -52,6 +52,9 @@ module cha_rc_home
     output logic                  [RC_HOMES-1:0]               home_wb_data_ready_o,
     input  cha_rc_wb_data_t       [RC_HOMES-1:0]               wb_home_data_i,
     // Abort, status and errors
+    // Homes with a miss or writeback entry, for the abort record
+    input  logic                  [RC_HOMES-1:0]               miss_home_busy_i = '0,
+    input  logic                  [RC_HOMES-1:0]               wb_home_busy_i = '0,
     input  logic                  [RC_HOMES-1:0]               regs_home_abort_i,
     output logic                  [RC_HOMES-1:0]               home_abort_o,
     output logic                  [RC_HOMES-1:0][CREDIT_W-1:0] home_regs_credit_count_o,
@@ -122,6 +125,7 @@ module cha_rc_home
         .wb_data_valid_i (wb_home_data_valid_i[h]),
         .wb_data_ready_o (home_wb_data_ready_o[h]),
         .wb_data_i       (wb_home_data_i[h]),
+        .tbl_busy_i      (miss_home_busy_i[h] || wb_home_busy_i[h]),
         .regs_abort_i    (regs_home_abort_i[h]),
         .abort_o         (home_abort_o[h]),
         .credit_count_o  (home_regs_credit_count_o[h]),

@@ -55,6 +55,7 @@ module cha_rc_home_port
     output logic                                 wb_data_ready_o,
     input  cha_rc_wb_data_t                      wb_data_i,
     // Abort, status and errors
+    input  logic                                 tbl_busy_i,
     input  logic                                 regs_abort_i,
     output logic                                 abort_o,
     output logic                  [CREDIT_W-1:0] credit_count_o,
@@ -120,16 +121,12 @@ module cha_rc_home_port
     return rsp;
   endfunction
 
-  // Open the inbound channels one cycle after reset, so none accepts a transfer in reset
-  logic open_q;
+  // Close the inbound channels while the port is in reset
+  // The reset is released synchronously, so it gates the readies directly and the port accepts
+  // transfers from the first cycle after reset.
+  logic port_open;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 1'b0;
-    end else begin
-      open_q <= 1'b1;
-    end
-  end
+  assign port_open = rst_n;
 
   // Epoch and abort
   cha_epoch_t epoch_q;
@@ -237,7 +234,7 @@ module cha_rc_home_port
   assign queued = tail_q - issue_q;
   assign outstanding = issue_q - head_q;
   assign held = tail_q - head_q;
-  assign snp_ready_o = open_q && (queued < PTR_W'(RC_RECALL_DEPTH));
+  assign snp_ready_o = port_open && (queued < PTR_W'(RC_RECALL_DEPTH));
   assign snp_take = snp_valid_i && snp_ready_o;
   assign snp_line = rc_addr_line(snp_i.addr);
 
@@ -441,7 +438,7 @@ module cha_rc_home_port
   logic tbl_rsp_valid_q;
   cha_rsp_t tbl_rsp_q;
 
-  assign rsp_in_ready_o = open_q;
+  assign rsp_in_ready_o = port_open;
   assign rsp_for_tables = (rsp_in_i.opcode == RSP_COMP) || (rsp_in_i.opcode == RSP_COMP_DATAREQ);
   assign rsp_unexpected = rsp_in_valid_i && rsp_in_ready_o && !rsp_for_tables;
 
@@ -471,7 +468,7 @@ module cha_rc_home_port
 
   assign dat_for_wb = dat_in_i.txn_id[RC_TXN_TABLE_BIT];
   assign dat_unexpected = dat_in_valid_i && dat_in_ready_o && dat_for_wb;
-  assign dat_in_ready_o = open_q && dat_push_ready;
+  assign dat_in_ready_o = port_open && dat_push_ready;
 
   cha_fifo #(
       .T    (cha_dat_t),
@@ -480,7 +477,7 @@ module cha_rc_home_port
       .clk         (clk),
       .rst_n       (rst_n),
       .flush_i     (1'b0),
-      .push_valid_i(dat_in_valid_i && open_q && !dat_for_wb),
+      .push_valid_i(dat_in_valid_i && port_open && !dat_for_wb),
       .push_ready_o(dat_push_ready),
       .push_data_i (dat_in_i),
       .pop_valid_o (miss_dat_valid_o),
@@ -498,12 +495,13 @@ module cha_rc_home_port
   logic [ERR_SOURCES-1:0] err_send;
   logic err_lost_q;
 
-  assign err_new[ERR_ABORT] = abort_o;
+  // Log an abort only when it ends at least one entry of the home
+  assign err_new[ERR_ABORT] = abort_o && tbl_busy_i;
   assign err_new_rec[ERR_ABORT] = '{
           code: RC_ERR_ABORT,
           home: cha_rc_home_t'(HOME),
           line: '0,
-          id: TXN_ID_W'(epoch_i)
+          id: '0
       };
   assign err_new[ERR_RECALL] = snp_unexpected;
   assign err_new_rec[ERR_RECALL] = '{

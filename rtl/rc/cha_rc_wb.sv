@@ -36,6 +36,7 @@ module cha_rc_wb
     input  logic              [RC_HOMES-1:0] home_abort_i,
     // Timeouts, errors and events
     input  logic                             regs_all_timeout_tick_i,
+    output logic              [RC_HOMES-1:0] wb_home_busy_o,
     output logic              [RC_HOMES-1:0] wb_regs_err_valid_o,
     output cha_rc_err_rec_t   [RC_HOMES-1:0] wb_regs_err_rec_o,
     output cha_rc_events_t                   wb_regs_events_o
@@ -146,6 +147,14 @@ module cha_rc_wb
     assign entry_queued[e] = (state_q[e] == WB_QUEUED);
     assign entry_closing[e] = (state_q[e] == WB_CLOSING);
     assign entry_dropped[e] = entry_valid[e] && home_abort_i[entry_home[e]];
+  end
+
+  // Homes with an entry
+  always_comb begin
+    wb_home_busy_o = '0;
+    for (int unsigned e = 0; e < RC_WB; e++) begin
+      if (entry_valid[e]) wb_home_busy_o[entry_home[e]] = 1'b1;
+    end
   end
 
   // Count free entries and reservations

@@ -64,6 +64,7 @@ module cha_rc_home_port_tb;
   logic                                 wb_data_ready;
   cha_rc_wb_data_t                      wb_data;
   logic                                 regs_abort;
+  logic                                 tbl_busy;
   logic                                 abort;
   logic                  [CREDIT_W-1:0] credit_count;
   logic                                 err_valid;
@@ -116,6 +117,7 @@ module cha_rc_home_port_tb;
       .wb_data_valid_i (wb_data_valid),
       .wb_data_ready_o (wb_data_ready),
       .wb_data_i       (wb_data),
+      .tbl_busy_i      (tbl_busy),
       .regs_abort_i    (regs_abort),
       .abort_o         (abort),
       .credit_count_o  (credit_count),
@@ -481,6 +483,7 @@ module cha_rc_home_port_tb;
     dat_in_valid = 1'b0;
     dat_in = '0;
     regs_abort = 1'b0;
+    tbl_busy = 1'b0;
     answer_valid = 1'b0;
     answer = '0;
     pipe_ready = 1'b1;
@@ -518,13 +521,18 @@ module cha_rc_home_port_tb;
     check(int'(credit_count) == 2, "two credits held with nothing to send");
     count_before = record_count(RC_ERR_ABORT);
     miss_offered.push_back('{entry: cha_rc_miss_idx_t'(0), line: home_line(9)});
+    tbl_busy = 1'b1;
     epoch = epoch + 1'b1;
     #1 check(abort, "abort in the cycle the epoch changes");
     wait_cycles(1);
     check(credit_count == '0, "count zero after the epoch change");
     wait_cycles(10);
     check(requests_seen == 4, "no request on the old epoch's credits");
-    check(record_count(RC_ERR_ABORT) == count_before + 1, "abort logged");
+    check(record_count(RC_ERR_ABORT) == count_before + 1, "abort with entries logged");
+    tbl_busy = 1'b0;
+    epoch = epoch + 1'b1;
+    wait_cycles(10);
+    check(record_count(RC_ERR_ABORT) == count_before + 1, "abort without entries not logged");
     give_credits(1);
     wait_cycles(4);
     check(requests_seen == 5, "request on the new epoch's credit");
@@ -630,8 +638,10 @@ module cha_rc_home_port_tb;
     wait_cycles(2);
     @(posedge clk);
     #2 regs_abort = 1'b1;
+    tbl_busy = 1'b1;
     @(posedge clk);
     #2 regs_abort = 1'b0;
+    tbl_busy = 1'b0;
     recalls_sent.delete();
     answers_rsp_expected.delete();
     answer_lines_expected.delete();
