@@ -127,6 +127,7 @@ module cha_rc_top
   logic                  [    RC_HOMES-1:0]                 home_regs_err_lost;
   logic                  [    RC_HOMES-1:0]                 miss_regs_err_valid;
   cha_rc_err_rec_t       [    RC_HOMES-1:0]                 miss_regs_err_rec;
+  logic                  [    RC_HOMES-1:0]                 wb_home_busy;
   logic                  [    RC_HOMES-1:0]                 wb_regs_err_valid;
   cha_rc_err_rec_t       [    RC_HOMES-1:0]                 wb_regs_err_rec;
   logic                                                     pipe_regs_err_valid;
@@ -242,6 +243,7 @@ module cha_rc_top
       .home_tbl_rsp_i            (home_tbl_rsp),
       .home_abort_i              (home_abort),
       .regs_all_timeout_tick_i   (regs_all_timeout_tick),
+      .wb_home_busy_o            (wb_home_busy),
       .wb_regs_err_valid_o       (wb_regs_err_valid),
       .wb_regs_err_rec_o         (wb_regs_err_rec),
       .wb_regs_events_o          (wb_regs_events)
@@ -292,6 +294,7 @@ module cha_rc_top
       .wb_home_data_valid_i    (wb_home_data_valid),
       .home_wb_data_ready_o    (home_wb_data_ready),
       .wb_home_data_i          (wb_home_data),
+      .wb_home_busy_i          (wb_home_busy),
       .regs_home_abort_i       (regs_home_abort),
       .home_abort_o            (home_abort),
       .home_regs_credit_count_o(home_regs_credit_count),
