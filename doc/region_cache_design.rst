@@ -440,14 +440,18 @@ and the fill buffer (``cha_rc_miss_fill``).
      - Meaning
    * - Miss
      - Waits for a writeback reservation, for the line to leave the writeback
-       table, for the home unit to send the read-own, for both beats and for the
-       acknowledge to be taken. Then its fill can be picked.
+       table, for the home unit to send the read-own and for both beats. Then
+       its fill can be picked, whether or not the acknowledge has left.
    * - Replay
      - The line is installed and the waiters behind the oldest are replaying.
        The entry stays in the line CAM until its list is empty.
    * - Error
      - Ended by an error answer or an abort. The entry has left the line CAM and
        its waiters get error responses in order.
+   * - Done
+     - Filled with no waiter left, but its acknowledge has not yet left. The
+       entry is out of the line CAM and frees when the home unit takes the
+       acknowledge.
 
 Every accepted request keeps its line, beat and opcode in flops and its byte
 enables and data in a 1R1W array, indexed by its tag. The waiting lists of the
@@ -466,7 +470,10 @@ that home whose read-own has been sent and which lacks that beat. Beats with
 ``error`` clear are written into the fill buffer, one 1R1W array per beat. When
 both beats are in, the entry offers ``RSP_ACK`` with the grant's ``trk_id``, or,
 if either beat had ``error`` set, ends as an error entry and gives its
-reservation back. Read-own offers and acknowledges go out per home, lowest entry
+reservation back. The acknowledge waits for neither the fill op nor the
+pipeline. An entry is not freed, and does not offer a new read-own after missing
+again, until its acknowledge has left, so its transaction ID is never reused
+while the home waits for that acknowledge. Read-own offers and acknowledges go out per home, lowest entry
 first, and an offer once shown is held until the home unit takes it.
 
 Each miss entry counts timeout ticks in a 2-bit age and reports once at age 2.
@@ -477,8 +484,9 @@ in a one-entry register, a second one while it waits is dropped), and timeouts
 
 Error records, event counts and the count of reservations given back leave
 ``cha_rc_pipe`` through registers, one cycle after their cause. The pipeline's
-own lane carries ``RC_ERR_UNEXP_RECALL`` for a recall of a line whose read-own
-is out and not yet acknowledged, which is answered as not held.
+own lane carries ``RC_ERR_UNEXP_RECALL`` for a recall of a line that is in
+neither the array nor the writeback table but has a miss entry waiting for its
+grant. Such a recall is answered as not held.
 
 Writeback table
 ---------------
@@ -571,9 +579,10 @@ Answers, data and frees
 recalled one. ``RSP_COMP_DATAREQ`` keeps the tracker number and queues the
 entry for a data read. Reads are picked round-robin among the entries with data
 requested whose home has room, and each home holds one line (``wb_home_data_o``)
-until its home port takes it. A home port takes a line when it loads beat 0,
-and the next read for that home starts in the same cycle, so the lines of one
-home can leave one every two cycles while no recall reads the RAM. An error
+until its home port takes it. The home port takes a line in the cycle its beat 1
+leaves on the port, so the entry keeps the line in the CAM, and no read-own of
+the line can leave ahead of the data. The next read for that home starts in the
+same cycle, and the lines of one home leave about one every four cycles. An error
 answer (``error`` set) frees the entry and is logged as ``RC_ERR_ANSWER``. A
 completion that names no entry waiting for it is logged as ``RC_ERR_UNEXP_RSP``
 and changes nothing. A data request for an evict breaks the home's rules. The
@@ -609,7 +618,8 @@ Home ports
 ``cha_rc_home`` holds one ``cha_rc_home_port`` for each home and the recall
 picker in front of the pipeline. Every output toward a home comes from a flop,
 and every ready toward a home depends only on state, so no path runs from a
-home's inputs to its outputs.
+home's inputs to its outputs. The readies stay low in reset and in the first
+cycle after it.
 
 Credits, epoch and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -632,7 +642,10 @@ only, and the port then:
 * withdraws a registered request that has not yet left;
 * empties the recall queue and the answer buffer;
 * takes no acknowledge and no writeback data in that cycle;
-* logs ``RC_ERR_ABORT`` with the new epoch in the record's ID.
+* logs ``RC_ERR_ABORT`` if the home had a miss or writeback entry in that cycle.
+
+The writeback table reports its homes with an entry on ``wb_home_busy_o``, and
+the miss table reports its own on ``miss_home_busy_i``.
 
 Messages already in the output registers, including beat 1 of a line whose beat
 0 has been loaded, still leave. They carry the old epoch, and a home with a new
@@ -682,7 +695,8 @@ The data register takes, in this order:
 
 #. beat 1 of the line whose beat 0 it holds;
 #. beat 0 of the data of the recall answer at the head of the answer buffer;
-#. beat 0 of the writeback line offered by the writeback table.
+#. beat 0 of the writeback line offered by the writeback table, once the
+   previous writeback line has left.
 
 Beat 1 waits in a second register from the cycle beat 0 is loaded, so the two
 beats of a line always leave back to back. Every beat carries byte enables all

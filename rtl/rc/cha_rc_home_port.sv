@@ -55,6 +55,7 @@ module cha_rc_home_port
     output logic                                 wb_data_ready_o,
     input  cha_rc_wb_data_t                      wb_data_i,
     // Abort, status and errors
+    input  logic                                 tbl_busy_i,
     input  logic                                 regs_abort_i,
     output logic                                 abort_o,
     output logic                  [CREDIT_W-1:0] credit_count_o,
@@ -119,6 +120,13 @@ module cha_rc_home_port
     rsp.epoch = epoch;
     return rsp;
   endfunction
+
+  // Close the inbound channels while the port is in reset
+  // The reset is released synchronously, so it gates the readies directly and the port accepts
+  // transfers from the first cycle after reset.
+  logic port_open;
+
+  assign port_open = rst_n;
 
   // Epoch and abort
   cha_epoch_t epoch_q;
@@ -226,7 +234,7 @@ module cha_rc_home_port
   assign queued = tail_q - issue_q;
   assign outstanding = issue_q - head_q;
   assign held = tail_q - head_q;
-  assign snp_ready_o = (queued < PTR_W'(RC_RECALL_DEPTH));
+  assign snp_ready_o = port_open && (queued < PTR_W'(RC_RECALL_DEPTH));
   assign snp_take = snp_valid_i && snp_ready_o;
   assign snp_line = rc_addr_line(snp_i.addr);
 
@@ -344,7 +352,7 @@ module cha_rc_home_port
   assign rsp_out_o = rsp_out_q;
 
   // Outbound data: recall answer data, then writeback data
-  // Beat 1 of a line waits in its own register from the cycle beat 0 is loaded, so the source
+  // Beat 1 of a line waits in its own register from the cycle beat 0 is loaded, so an answer
   // frees at once and an abort never leaves half a line.
   logic dat_out_valid_q;
   cha_dat_t dat_out_q;
@@ -354,13 +362,32 @@ module cha_rc_home_port
   logic answer_dat_want;
   logic answer_dat_now;
   logic wb_dat_now;
+  logic [1:0] wb_beats_left_q;
+  logic dat_sent;
 
   assign dat_load_ok = !dat_out_valid_q || dat_out_ready_i;
   assign answer_dat_want = answer_valid && answer_head.with_data && !head_data_done_q;
   assign answer_dat_now = answer_dat_want && dat_load_ok && !beat1_valid_q && !abort_o;
   assign wb_dat_now = !answer_dat_want && wb_data_valid_i && dat_load_ok && !beat1_valid_q
-      && !abort_o;
-  assign wb_data_ready_o = wb_dat_now;
+      && (wb_beats_left_q == '0) && !abort_o;
+
+  // Take a writeback line from the table only when its beat 1 leaves on the port
+  // The table keeps the entry, and with it the line in its CAM, until the data has left, so no
+  // read-own of the line can overtake the beats.
+  assign dat_sent = dat_out_valid_q && dat_out_ready_i;
+  assign wb_data_ready_o = (wb_beats_left_q == 2'd1) && dat_sent && !abort_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_beats_left_q <= '0;
+    end else if (abort_o) begin
+      wb_beats_left_q <= '0;
+    end else if (wb_dat_now) begin
+      wb_beats_left_q <= 2'd2;
+    end else if (dat_sent && (wb_beats_left_q != '0)) begin
+      wb_beats_left_q <= wb_beats_left_q - 2'd1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,15 +438,15 @@ module cha_rc_home_port
   logic tbl_rsp_valid_q;
   cha_rsp_t tbl_rsp_q;
 
-  assign rsp_in_ready_o = 1'b1;
+  assign rsp_in_ready_o = port_open;
   assign rsp_for_tables = (rsp_in_i.opcode == RSP_COMP) || (rsp_in_i.opcode == RSP_COMP_DATAREQ);
-  assign rsp_unexpected = rsp_in_valid_i && !rsp_for_tables;
+  assign rsp_unexpected = rsp_in_valid_i && rsp_in_ready_o && !rsp_for_tables;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_rsp_valid_q <= 1'b0;
     end else begin
-      tbl_rsp_valid_q <= rsp_in_valid_i && rsp_for_tables && !abort_o;
+      tbl_rsp_valid_q <= rsp_in_valid_i && rsp_in_ready_o && rsp_for_tables && !abort_o;
     end
   end
 
@@ -440,8 +467,8 @@ module cha_rc_home_port
   // verilator lint_on UNUSEDSIGNAL
 
   assign dat_for_wb = dat_in_i.txn_id[RC_TXN_TABLE_BIT];
-  assign dat_unexpected = dat_in_valid_i && dat_push_ready && dat_for_wb;
-  assign dat_in_ready_o = dat_push_ready;
+  assign dat_unexpected = dat_in_valid_i && dat_in_ready_o && dat_for_wb;
+  assign dat_in_ready_o = port_open && dat_push_ready;
 
   cha_fifo #(
       .T    (cha_dat_t),
@@ -450,7 +477,7 @@ module cha_rc_home_port
       .clk         (clk),
       .rst_n       (rst_n),
       .flush_i     (1'b0),
-      .push_valid_i(dat_in_valid_i && !dat_for_wb),
+      .push_valid_i(dat_in_valid_i && port_open && !dat_for_wb),
       .push_ready_o(dat_push_ready),
       .push_data_i (dat_in_i),
       .pop_valid_o (miss_dat_valid_o),
@@ -468,12 +495,13 @@ module cha_rc_home_port
   logic [ERR_SOURCES-1:0] err_send;
   logic err_lost_q;
 
-  assign err_new[ERR_ABORT] = abort_o;
+  // Log an abort only when it ends at least one entry of the home
+  assign err_new[ERR_ABORT] = abort_o && tbl_busy_i;
   assign err_new_rec[ERR_ABORT] = '{
           code: RC_ERR_ABORT,
           home: cha_rc_home_t'(HOME),
           line: '0,
-          id: TXN_ID_W'(epoch_i)
+          id: '0
       };
   assign err_new[ERR_RECALL] = snp_unexpected;
   assign err_new_rec[ERR_RECALL] = '{

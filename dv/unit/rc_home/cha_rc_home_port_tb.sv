@@ -64,6 +64,7 @@ module cha_rc_home_port_tb;
   logic                                 wb_data_ready;
   cha_rc_wb_data_t                      wb_data;
   logic                                 regs_abort;
+  logic                                 tbl_busy;
   logic                                 abort;
   logic                  [CREDIT_W-1:0] credit_count;
   logic                                 err_valid;
@@ -116,6 +117,7 @@ module cha_rc_home_port_tb;
       .wb_data_valid_i (wb_data_valid),
       .wb_data_ready_o (wb_data_ready),
       .wb_data_i       (wb_data),
+      .tbl_busy_i      (tbl_busy),
       .regs_abort_i    (regs_abort),
       .abort_o         (abort),
       .credit_count_o  (credit_count),
@@ -166,7 +168,6 @@ module cha_rc_home_port_tb;
   answer_t answers_pending[$];
   answer_t answers_rsp_expected[$];
   line_t answer_lines_expected[$];
-  line_t wb_lines_expected[$];
   line_t wb_data_offered[$];
   cha_rc_miss_req_t miss_offered[$];
   cha_rc_miss_req_t miss_expected[$];
@@ -250,7 +251,6 @@ module cha_rc_home_port_tb;
       if (miss_req_valid && miss_req_ready) miss_expected.push_back(miss_offered.pop_front());
       if (wb_req_valid && wb_req_ready) wb_expected.push_back(wb_offered.pop_front());
       if (miss_ack_valid && miss_ack_ready) acks_expected.push_back(acks_offered.pop_front());
-      if (wb_data_valid && wb_data_ready) wb_lines_expected.push_back(wb_data_offered.pop_front());
       if (miss_req_valid && wb_req_valid && (miss_req_ready || wb_req_ready)) both_waiting_sends++;
     end
     #1;
@@ -336,6 +336,10 @@ module cha_rc_home_port_tb;
   end
 
   always @(posedge clk) begin
+    if (rst_n && wb_data_valid && wb_data_ready) begin
+      check(dat_out_valid && dat_out_ready && dat_out.beat,
+            "writeback line taken as its beat 1 leaves");
+    end
     if (rst_n && dat_out_valid && dat_out_ready) begin
       check(dat_out.byte_en == '1, "data byte enables");
       check(dat_out.beat == beat0_seen, "beat order");
@@ -350,14 +354,15 @@ module cha_rc_home_port_tb;
         seen.line_data.data = {dat_out.data, beat0_q.data};
         seen.line_data.poison = {dat_out.poison, beat0_q.poison};
         check(beat0_q.trk_id == dat_out.trk_id, "beats of one line");
+        // A writeback line is taken from the table in the cycle its beat 1 leaves
         matched = 1'b0;
-        if (answer_lines_expected.size() > 0 && answer_lines_expected[0].trk == seen.trk
-            && answer_lines_expected[0].line_data == seen.line_data) begin
+        if (wb_data_valid && wb_data_ready) begin
+          matched = (wb_data_offered.size() > 0) && (wb_data_offered[0].trk == seen.trk)
+              && (wb_data_offered[0].line_data == seen.line_data);
+          if (wb_data_offered.size() > 0) void'(wb_data_offered.pop_front());
+        end else if (answer_lines_expected.size() > 0 && answer_lines_expected[0].trk == seen.trk
+                     && answer_lines_expected[0].line_data == seen.line_data) begin
           void'(answer_lines_expected.pop_front());
-          matched = 1'b1;
-        end else if (wb_lines_expected.size() > 0 && wb_lines_expected[0].trk == seen.trk
-                     && wb_lines_expected[0].line_data == seen.line_data) begin
-          void'(wb_lines_expected.pop_front());
           matched = 1'b1;
         end
         check(matched, $sformatf("data line of trk %0d matches no expected line", seen.trk));
@@ -421,7 +426,7 @@ module cha_rc_home_port_tb;
   task automatic wait_quiet(int limit);
     int waited;
     waited = 0;
-    while ((answers_rsp_expected.size() + answer_lines_expected.size() + wb_lines_expected.size()
+    while ((answers_rsp_expected.size() + answer_lines_expected.size()
             + wb_data_offered.size() + acks_offered.size() + acks_expected.size()
             + miss_offered.size() + wb_offered.size() + recalls_sent.size()) != 0
            && waited < limit) begin
@@ -478,6 +483,7 @@ module cha_rc_home_port_tb;
     dat_in_valid = 1'b0;
     dat_in = '0;
     regs_abort = 1'b0;
+    tbl_busy = 1'b0;
     answer_valid = 1'b0;
     answer = '0;
     pipe_ready = 1'b1;
@@ -515,13 +521,18 @@ module cha_rc_home_port_tb;
     check(int'(credit_count) == 2, "two credits held with nothing to send");
     count_before = record_count(RC_ERR_ABORT);
     miss_offered.push_back('{entry: cha_rc_miss_idx_t'(0), line: home_line(9)});
+    tbl_busy = 1'b1;
     epoch = epoch + 1'b1;
     #1 check(abort, "abort in the cycle the epoch changes");
     wait_cycles(1);
     check(credit_count == '0, "count zero after the epoch change");
     wait_cycles(10);
     check(requests_seen == 4, "no request on the old epoch's credits");
-    check(record_count(RC_ERR_ABORT) == count_before + 1, "abort logged");
+    check(record_count(RC_ERR_ABORT) == count_before + 1, "abort with entries logged");
+    tbl_busy = 1'b0;
+    epoch = epoch + 1'b1;
+    wait_cycles(10);
+    check(record_count(RC_ERR_ABORT) == count_before + 1, "abort without entries not logged");
     give_credits(1);
     wait_cycles(4);
     check(requests_seen == 5, "request on the new epoch's credit");
@@ -627,8 +638,10 @@ module cha_rc_home_port_tb;
     wait_cycles(2);
     @(posedge clk);
     #2 regs_abort = 1'b1;
+    tbl_busy = 1'b1;
     @(posedge clk);
     #2 regs_abort = 1'b0;
+    tbl_busy = 1'b0;
     recalls_sent.delete();
     answers_rsp_expected.delete();
     answer_lines_expected.delete();
