@@ -14,18 +14,22 @@ START_STATE ?=
 include $(REPO)/tools/flow.mk
 
 START_OPTS := $(if $(START_STATE),$(call SIM_RANDOM_START,$(START_STATE)) +start_state=$(START_STATE))
+RC_START_OPTS := $(if $(START_STATE),$(call RC_SIM_RANDOM_START,$(START_STATE)) +start_state=$(START_STATE))
 
 RTL_LIST := $(BUILD)/rtl.f
 TB_LIST := $(BUILD)/tb.f
+RC_LINT_LIST := $(BUILD)/rc_lint.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
-.PHONY: all lint test vl-build coverage elab synth sim unit model formal formal-deep mutants filelists clean
+.PHONY: all lint test vl-build coverage elab synth rc-synth sim unit model formal formal-deep mutants filelists clean
+.PHONY: rc-filelists rc-sim rc-vl-build rc-test
 
 all: lint test elab
 
 # Build file lists against RTL_DIR, so a copy of rtl/ can stand in for it
 filelists:
 	@mkdir -p $(BUILD)
+	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_rc_top.f > $(RC_LINT_LIST).$$$$ && mv -f $(RC_LINT_LIST).$$$$ $(RC_LINT_LIST)
 	@sed 's#^rtl/#$(RTL_DIR)/#' $(REPO)/rtl/cha_top.f > $(RTL_LIST).$$$$ && mv -f $(RTL_LIST).$$$$ $(RTL_LIST)
 	@{ cat $(RTL_LIST); sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' $(REPO)/dv/tb/cha_tb.f $(REPO)/dv/sva/cha_sva.f; } > $(TB_LIST).$$$$ && mv -f $(TB_LIST).$$$$ $(TB_LIST)
 
@@ -38,6 +42,11 @@ lint: filelists
 	slang -q --top cha_top -f $(RTL_LIST)
 	@echo "lint: slang, formal size"
 	slang -q --top cha_top -DCHA_FORMAL_SIZE -f $(RTL_LIST)
+	@echo "lint: region cache, verilator and slang at both sizes"
+	verilator --lint-only -Wall $(REPO)/rtl/lint/cha_rc_lint.vlt -f $(RC_LINT_LIST) --top-module cha_rc_top
+	verilator --lint-only -Wall $(FORMAL_DEFINE) $(REPO)/rtl/lint/cha_rc_lint.vlt -f $(RC_LINT_LIST) --top-module cha_rc_top
+	slang -q --top cha_rc_top -f $(RC_LINT_LIST)
+	slang -q --top cha_rc_top -DCHA_FORMAL_SIZE -f $(RC_LINT_LIST)
 
 VL_DIR := $(BUILD)/verilator
 VL_OPT ?= -O0
@@ -58,6 +67,7 @@ test: filelists
 	@rm -rf $(COVERAGE_DIR)/data
 	@SIM_BINARY=$(REPO)/dv/coverage/run_sim.sh VL_BINARY=$(VL_BINARY) COVERAGE_DATA=$(COVERAGE_DIR)/data \
 	  bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
+	@$(MAKE) -s rc-test
 
 vl-build: filelists
 	@mkdir -p $(VL_DIR)
@@ -67,6 +77,44 @@ vl-build: filelists
 	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
 	  -f $(TB_LIST) --top-module cha_tb -o cha_tb_sim > build.log 2>&1 \
 	  || { tail -20 build.log; exit 1; }
+
+# Region cache: the testbench's file list names the RTL through RC_RTL_SOURCE, which is expanded in place
+RC_RTL_SOURCE ?= $(REPO)/rtl/cha_rc_top.f
+RC_RTL_LIST := $(BUILD)/rc_rtl.f
+RC_TB_LIST := $(BUILD)/rc_tb.f
+RC_VL_DIR := $(BUILD)/verilator_rc
+RC_VL_BINARY := $(RC_VL_DIR)/obj_dir/cha_rc_tb_sim
+
+rc-filelists:
+	@mkdir -p $(BUILD)
+	@sed 's#^rtl/#$(RTL_DIR)/#' $(RC_RTL_SOURCE) > $(RC_RTL_LIST).$$$$ && mv -f $(RC_RTL_LIST).$$$$ $(RC_RTL_LIST)
+	@{ while read -r line; do \
+	    case "$$line" in "-f rtl/"*) cat $(RC_RTL_LIST) ;; \
+	      *) echo "$$line" | sed -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' ;; esac; \
+	  done < $(REPO)/dv/tb_rc/cha_rc_tb.f; sed 's#^dv/#$(REPO)/dv/#' $(REPO)/dv/sva/cha_rc_sva.f; } \
+	  > $(RC_TB_LIST).$$$$ && mv -f $(RC_TB_LIST).$$$$ $(RC_TB_LIST)
+
+RC_SIM_DIR := $(BUILD)/rc_sim/$(TEST)_$(SEED)$(if $(START_STATE),_start_$(START_STATE))
+
+rc-sim: rc-filelists
+	@mkdir -p $(RC_SIM_DIR)
+	cd $(RC_SIM_DIR) && $(call SIM_RUN,$(RC_TB_LIST),$(SEED),$(TEST),$(SIM_OPTS) $(RC_START_OPTS),cha_rc_tb)
+
+rc-vl-build: rc-filelists
+	@mkdir -p $(RC_VL_DIR)
+	@echo "rc-vl-build: region cache testbench and design in Verilator, log in $(RC_VL_DIR)/build.log"
+	@cd $(RC_VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+	  -f $(RC_TB_LIST) --top-module cha_rc_tb -o cha_rc_tb_sim > build.log 2>&1 \
+	  || { tail -20 build.log; exit 1; }
+
+# The region cache list in the simulator, then in Verilator
+rc-test: rc-filelists
+	@echo "test: region cache, simulator $(SIMULATOR)"
+	@TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
+	@$(MAKE) -s rc-vl-build
+	@echo "test: region cache, Verilator"
+	@TB=rc SIM_BINARY=$(RC_VL_BINARY) bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
 
 # Line and branch coverage of the design and the test plan's cover points, from the data of the
 # Verilator run in make test; without that data it builds and runs the list itself
@@ -93,6 +141,14 @@ unit: filelists
 elab: filelists
 	@echo "elab: latches, loops, undriven and multiply driven nets"
 	$(call ELAB_RUN,$(RTL_LIST))
+	@echo "elab: region cache"
+	$(call RC_ELAB_RUN,$(RC_LINT_LIST))
+
+rc-synth: filelists
+	@mkdir -p $(BUILD)/syn_rc
+	@echo "rc-synth: cha_rc_top at 333 MHz (home clock) and 400 MHz (fabric clock), slow corner"
+	$(call RC_SYNTH_RUN,$(RC_LINT_LIST),$(REPO)/syn/cha_rc_top.sdc,$(BUILD)/syn_rc/cha_rc_top.v,$(BUILD)/syn_rc/synth.log)
+	@bash $(REPO)/tools/synth_report.sh $(BUILD)/syn_rc/synth.log
 
 synth: filelists
 	@mkdir -p $(BUILD)/syn

@@ -12,6 +12,209 @@ error log.
 Crossing
 --------
 
+``cha_rc_cdc`` moves accelerator requests from ``fab_clk`` to ``clk`` and
+responses back. Each direction is an asynchronous FIFO (``cha_rc_async_fifo``)
+of ``RC_CDC_DEPTH`` entries (16, or 4 at the formal size) with binary and Gray
+pointers. Only the Gray pointers cross, each through ``cha_sync``, and the
+entries are flops written on the writer's clock and read through a multiplexer
+on the reader's clock. Every other signal that crosses is a single level that
+goes through ``cha_sync``. ``cha_sync`` is the only multi-flop synchronizer of
+the block, and ``cha_reset_sync`` is built from it.
+
+Responses from the pipeline never wait. ``cha_rc_rsp_buffer`` writes each one
+into a RAM of ``RC_TAGS`` entries (``cha_ram_1r1w``) at the address of its tag
+and pushes the tag into a queue of the same depth. The oldest tag is read out
+when the response FIFO has room for it and for the read before it, so the
+buffer sends one response a cycle into the FIFO. A response can therefore
+never overflow the buffer as long as every tag has at most one request in the
+cache.
+
+.. list-table:: Crossing ports
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Signal
+     - Dir
+     - Clock
+     - Description
+   * - ``acc_req_valid_i``, ``acc_req_ready_o``, ``acc_req_i``
+     - in, out
+     - ``fab_clk``
+     - accelerator requests
+   * - ``acc_rsp_valid_o``, ``acc_rsp_ready_i``, ``acc_rsp_o``
+     - out, in
+     - ``fab_clk``
+     - accelerator responses
+   * - ``cdc_pipe_req_valid_o``, ``pipe_cdc_req_ready_i``, ``cdc_pipe_req_o``
+     - out, in
+     - ``clk``
+     - head of the request FIFO, taken by the pipeline
+   * - ``pipe_cdc_rsp_valid_i``, ``pipe_cdc_rsp_i``
+     - in
+     - ``clk``
+     - one response a cycle, always taken
+   * - ``regs_cdc_fab_enable_i``
+     - in
+     - ``clk``
+     - ``FAB_CTRL`` ENABLE
+   * - ``cdc_regs_port_ready_o``, ``cdc_regs_reset_hold_o``, ``cdc_regs_fab_in_reset_o``, ``cdc_regs_reqs_o``
+     - out
+     - ``clk``
+     - ``FAB_STATUS`` fields
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+The port accepts a request while it is open, enabled and the request FIFO is
+not full. ``FAB_CTRL`` ENABLE reaches the fabric side through ``cha_sync``, so
+the port closes within 3 fabric cycles of the write. The core
+counts the requests it holds (``REQS``): one more for each request the
+pipeline takes from the FIFO and one less for each response the pipeline
+writes, dropped or not. ``PORT_READY`` is the fabric side's ready state seen on
+``clk``, through a register and ``cha_sync``, held one cycle longer and held
+while a request it accepted waits in the FIFO. To stop the port, you clear ENABLE and wait until ``PORT_READY`` and
+``REQS`` both read 0. No request of the accelerator is then in the cache.
+
+The figures below were measured by ``make unit UNIT=cha_rc_cdc_tb`` with the
+fabric clock at the home clock and a different phase.
+
+.. list-table:: Crossing figures at equal clocks
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Measured
+   * - requests accepted and responses delivered in 2,000 fabric cycles, pipeline always ready
+     - 2,000 and 2,000
+   * - request accepted at the port to taken by the pipeline, alone
+     - 3 home cycles
+   * - response from the pipeline to valid at the port, alone
+     - 5 fabric cycles
+   * - end of a fabric reset to the first accepted request, nothing in the core
+     - 7 or 8 fabric cycles
+
+Resets
+~~~~~~
+
+No port accepts a transfer while the logic behind it is in reset. The core
+reset ``rst_n`` resets both sides of the crossing, and the fabric reset
+``fab_rst_n`` resets the port alone. Each domain sees each reset through its
+own ``cha_reset_sync``, which asserts at once and releases on the domain's
+clock.
+
+.. list-table:: Reset domains of the crossing
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - Reset
+     - Synchronized to
+     - Flops
+   * - ``rst_n``
+     - ``clk`` (by the integrator)
+     - request FIFO read side, response FIFO write side, response buffer, request count, hold
+   * - ``rst_n``
+     - ``fab_clk``
+     - request FIFO write side, response FIFO read side
+   * - ``rst_n`` and ``fab_rst_n``
+     - ``fab_clk``
+     - port: the alive flag, the open and enable synchronizers, port ready
+   * - ``rst_n`` and ``fab_rst_n``
+     - ``clk``, three stages
+     - the open flag, and through ``cha_sync`` the core's view of a fabric reset
+
+The fabric can be reset at any time, with its clock running or stopped, while
+the core runs. Its requests still in the request FIFO are discarded, its
+requests in the core complete and their responses are dropped, and the port
+stays closed until none of its requests is left in the core. A new
+accelerator therefore never has a tag in common with an old request, and no
+response of the old accelerator reaches it. The handshake runs as follows.
+
+#. ``fab_rst_n`` falls. The port's reset asserts at once, so ``acc_req_ready_o``
+   and ``acc_rsp_valid_o`` fall in the same instant, and the open flag of the
+   core clears.
+#. Within 3 home cycles the core sees the fabric in reset (``FAB_IN_RESET``), and
+   it enters the hold (``RESET_HOLD``) a cycle later. While held, the core pops and discards the
+   request FIFO one entry a cycle, empties the response buffer and drops every
+   response of the pipeline. A request already offered to the pipeline stays
+   offered until it is taken, which keeps the valid and ready rules, and its
+   response is dropped like the others. The fabric side pops and discards the
+   response FIFO one entry a cycle for as long as its port is not open.
+#. The hold ends in the first cycle in which the core no longer sees the fabric
+   in reset, the fabric side reports itself out of reset (its alive flag through
+   ``cha_sync``), ``REQS`` is 0, and the response buffer and both FIFOs are
+   empty. The open flag sets in that cycle.
+#. The open flag reaches the fabric through ``cha_sync`` within 3 fabric cycles
+   and opens the port, so a request presented from the first cycle after the
+   reset is accepted then.
+
+The fabric reset does not reset the FIFO pointers. A pointer that jumped to 0
+would change several Gray bits at once, which the other side cannot tell from
+a pointer in motion. Each side instead discards up to the other side's
+pointer, one entry a cycle, so every pointer moves by one Gray step at a time.
+
+The open flag's reset synchronizer has three stages against two for the core's
+view of the fabric reset. The open flag is then still in reset when that view
+is certain to show the reset, so the core never opens the port on a view of
+the fabric taken before the reset.
+
+A fabric reset that asserts on a fabric clock edge that writes a request, or
+pops a response, can leave that entry and the one changing bit of its Gray
+pointer unresolved for a cycle. Either value of the bit is a valid pointer, and
+the entry is one that the hold discards.
+
+With the fabric clock stopped the core keeps running. It completes the
+requests it holds and keeps their responses in the buffer, which has an entry
+for every tag. A fabric reset with the clock stopped closes the port at once,
+and the hold lasts until the fabric clock runs again, because the fabric side
+must report itself out of reset. ``FAB_IN_RESET`` shows ``fab_rst_n`` as the
+core sees it and falls once the reset is released, even with the clock stopped.
+
+A core reset loses every request in the crossing and in the core, so you must
+reset the accelerator with the core, or have it forget the requests it has
+outstanding. The port is closed during the core reset and opens by the same
+handshake afterwards.
+
+Checks
+~~~~~~
+
+``cha_rc_cdc_checker`` is bound to ``cha_rc_cdc``. It asserts that every Gray
+pointer moves by at most one bit on each edge of its clock, that neither FIFO
+overflows or underflows, that the buffer writes the response FIFO only when
+there is room, and that the tag queue never fills. At the port it asserts that
+nothing is accepted or delivered while either reset is active, and that a
+response waiting for ready is held stable. Toward the pipeline it asserts the
+valid and ready rules, that no new request is offered while held, that the
+port opens only with nothing of the old fabric left, and that every response
+has exactly one request of its tag in the core.
+
+The unit testbench ``cha_rc_cdc_tb`` runs random traffic against a model of the
+pipeline and the accelerator with backpressure on both sides, and checks
+every request at the pipeline against the one sent and every response against
+its request. It passed the cases below at the product size with seeds 1 to 6,
+and with seed 1 in Verilator as well as in the simulator.
+At the formal size its rate check and the set-up checks of the reset cases
+fail, because four tags cannot carry one request a cycle or fill the response
+buffer, and no assertion fails.
+
+.. list-table:: Crossing testbench
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Result
+   * - random traffic with the fabric clock at 0.25, 0.5, 0.9, 1.0 and 1.2 times the home clock
+     - every request answered once
+   * - fabric clock stopped with requests in the core, then restarted
+     - every request answered once
+   * - fabric reset with requests in the core and responses in the buffer, at 0.5, 1.2 (a pulse shorter than a home cycle) and 0.25, and with the clock stopped
+     - no old response delivered, no request accepted while an old one is in the core
+   * - core reset alone in traffic
+     - nothing accepted in reset, traffic resumes
+   * - a request held valid through each reset
+     - accepted once the port opens
+   * - port disabled in traffic
+     - nothing accepted, status reads idle
+
 Pipeline
 --------
 
@@ -292,8 +495,361 @@ grant. Such a recall is answered as not held.
 Writeback table
 ---------------
 
+``cha_rc_wb`` holds every victim that has left the arrays until its home has
+answered. It has ``RC_WB`` entries (64, or 2 at the formal size). A victim
+arrives from the pipeline as one pulse with its line, its dirty bit and both
+beats. The data goes whole into a 64 by 520-bit RAM behind ``cha_ram_1r1w``, and
+the line, kind and state stay in flops. A dirty victim becomes ``OP_WRITEBACK``
+and a clean one ``OP_EVICT``. The transaction ID is ``rc_wb_txn(entry)``, so bit 7
+of every completion tells the table's completions from the miss table's.
+
+Every entry moves through the states below. The entry stays in the line CAM in
+every state except free, so a new miss of the line waits until the table reports
+the free on ``wb_miss_free_valid_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - State
+     - Meaning
+     - Leaves on
+   * - queued
+     - victim written, request not yet sent
+     - the send (to sent), or a recall (to closing, request cancelled)
+   * - sent
+     - request sent, waiting for the home's answer
+     - ``RSP_COMP`` or an error answer (to closing), ``RSP_COMP_DATAREQ`` (to data)
+   * - data
+     - data requested, waiting for a read of the RAM
+     - the read (to read)
+   * - read
+     - line read and held for the home port
+     - the home port taking it (to closing)
+   * - closing
+     - finished, still in the CAM
+     - the free report (to free)
+
+Reservations
+~~~~~~~~~~~~
+
+Each miss entry reserves one writeback entry before its read-own, so the fill's
+victim always finds room and the acknowledge never waits for the table.
+``wb_pipe_reserve_ok_o`` is high while the free entries outnumber the
+reservations. A reserve pulse adds one reservation, a victim takes one and
+occupies a free entry, and a release gives reservations back. The pipeline can
+give them back as a count (``pipe_wb_release_count_i``), or as a single pulse
+with the count at zero. The reservations never exceed the free entries, and the
+bound checker asserts this.
+
+Recalls
+~~~~~~~
+
+The pipeline looks up the recalled line in the CAM and, on a hit, sends
+``pipe_wb_recall_valid_i`` with the entry. The table starts a RAM read in that
+cycle, and the line appears on ``wb_pipe_recall_data_o`` in the next cycle.
+Recall reads take the RAM before writeback reads. The answer follows the table
+below. ``wb_pipe_lookup_writeback_o`` is high only while the entry still holds a
+dirty line, which is every state but closing, and only until the first recall.
+A second recall of the line is therefore answered without data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Entry at the recall
+     - Answer from the pipeline
+     - Entry afterwards
+   * - queued writeback
+     - ``RSP_SNP_ACK_DATA`` with the entry's line
+     - closing, request cancelled
+   * - queued evict
+     - ``RSP_SNP_ACK``
+     - closing, request cancelled
+   * - sent writeback
+     - ``RSP_SNP_ACK_DATA`` with the entry's line
+     - waits for the stale ``RSP_COMP``
+   * - sent evict
+     - ``RSP_SNP_ACK``
+     - waits for its ``RSP_COMP``
+
+A request sent in the cycle of its recall counts as sent, so the entry then
+waits for the home's answer.
+
+Answers, data and frees
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``RSP_COMP`` frees the entry, whether it ends an evict, a stale writeback or a
+recalled one. ``RSP_COMP_DATAREQ`` keeps the tracker number and queues the
+entry for a data read. Reads are picked round-robin among the entries with data
+requested whose home has room, and each home holds one line (``wb_home_data_o``)
+until its home port takes it. The home port takes a line in the cycle its beat 1
+leaves on the port, so the entry keeps the line in the CAM, and no read-own of
+the line can leave ahead of the data. The next read for that home starts in the
+same cycle, and the lines of one home leave about one every four cycles. An error
+answer (``error`` set) frees the entry and is logged as ``RC_ERR_ANSWER``. A
+completion that names no entry waiting for it is logged as ``RC_ERR_UNEXP_RSP``
+and changes nothing. A data request for an evict breaks the home's rules. The
+table answers it with the line and every poison bit set, so that no stale data
+reaches memory, and logs it as unexpected.
+
+Entries finish into the closing state, and one closing entry a cycle is freed,
+round-robin, and reported to the miss table. A burst of finishes therefore
+drains at one a cycle while the lines stay in the CAM.
+
+Abort, timeouts and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort of home h (``home_abort_i[h]``) frees every entry of home h at once,
+without a free report, because the miss entries of home h end in the same
+cycle. A victim of home h in the abort cycle is dropped. The line held for home
+h and a read on its way are discarded, and no request or data of home h is
+offered in the abort cycle.
+
+Every entry counts timeout ticks (``regs_all_timeout_tick_i``) in a 2-bit age
+from its allocation. It reports ``RC_ERR_WB_TIMEOUT`` once, on the tick that
+takes the age to 2, so between one and two timeout periods after the victim
+arrived, and it is kept. Each home has one record lane. A record for a
+completion goes first, and at most one completion of a home arrives a cycle.
+Timeouts wait in their entries and leave one a cycle on a cycle without a
+completion record, so no record is lost. The records leave one cycle after
+their event. The events output counts writebacks and evicts sent, error answers
+and timeouts reported in each cycle.
+
 Home ports
 ----------
 
+``cha_rc_home`` holds one ``cha_rc_home_port`` for each home and the recall
+picker in front of the pipeline. Every output toward a home comes from a flop,
+and every ready toward a home depends only on state, so no path runs from a
+home's inputs to its outputs. The readies stay low in reset and in the first
+cycle after it.
+
+Credits, epoch and abort
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port counts its home's credits by the region rules of the interface
+specification. The count is zero after reset, goes up one for every credit
+pulse and down one for every request, and a request is decided only while the
+count is above zero. The port registers the request, so it appears on
+``home_req_valid_o`` in the cycle after the decision, and the count has already
+dropped by then. The count saturates at its all-ones value. A home that follows
+its rules never takes it above ``REGION_CREDITS``, and the bound checker asserts
+that.
+
+The port compares ``home_epoch_i`` with its value in the cycle before. In a
+cycle in which it differs, the port aborts the home. A pulse of
+``regs_home_abort_i`` does the same. ``home_abort_o`` is high in that cycle
+only, and the port then:
+
+* zeroes the credit count, so no request is decided in that cycle;
+* withdraws a registered request that has not yet left;
+* empties the recall queue and the answer buffer;
+* takes no acknowledge and no writeback data in that cycle;
+* logs ``RC_ERR_ABORT`` if the home had a miss or writeback entry in that cycle.
+
+The writeback table reports its homes with an entry on ``wb_home_busy_o``, and
+the miss table reports its own on ``miss_home_busy_i``.
+
+Messages already in the output registers, including beat 1 of a line whose beat
+0 has been loaded, still leave. They carry the old epoch, and a home with a new
+epoch drops them.
+
+Requests
+~~~~~~~~
+
+A port takes read-owns from the miss table and writebacks and evicts from the
+writeback table. When both wait, it alternates between them, so neither waits
+behind more than one request of the other. ``home_miss_req_ready_o`` and
+``home_wb_req_ready_o`` mean that the request was sent.
+
+Recalls
+~~~~~~~
+
+Each port keeps its recalls in a ring of ``2 * RC_RECALL_DEPTH`` entries (8, or
+4 at the formal size). A recall stays in the ring from its arrival until its
+answer has been loaded for the home. The ring holds up to ``RC_RECALL_DEPTH``
+recalls that the pipeline has not yet taken, and ``home_snp_ready_o`` depends
+only on that room. The cache therefore takes every recall whatever its own
+requests are doing.
+
+The port offers its oldest waiting recall while fewer than ``RC_RECALL_DEPTH``
+of its answers are owed or buffered, because the pipeline answers with a pulse
+that is always taken. The answer buffer has ``RC_RECALL_DEPTH`` entries of one
+line each. The picker in ``cha_rc_home`` offers one recall a cycle to the
+pipeline, round-robin across the homes, and holds an offer until the pipeline
+takes it.
+
+A recall of a line that is still in the ring breaks the home's rule of one
+recall of a line at a time. So does a snoop opcode other than ``SNP_RECALL`` or
+an address of another home. Such a recall is logged as ``RC_ERR_UNEXP_RECALL``
+and is still queued and answered, so that the home receives its answer.
+
+Outbound arbitration
+~~~~~~~~~~~~~~~~~~~~
+
+The response and data channels toward the home each have one output register,
+loaded whenever it is empty or being taken. The response register takes, in
+this order:
+
+#. the response of the recall answer at the head of the answer buffer;
+#. an acknowledge from the miss table.
+
+The data register takes, in this order:
+
+#. beat 1 of the line whose beat 0 it holds;
+#. beat 0 of the data of the recall answer at the head of the answer buffer;
+#. beat 0 of the writeback line offered by the writeback table, once the
+   previous writeback line has left.
+
+Beat 1 waits in a second register from the cycle beat 0 is loaded, so the two
+beats of a line always leave back to back. Every beat carries byte enables all
+ones, the poison of its words and the home's current epoch. An answer leaves the
+buffer once its response and its beat 0 are loaded. The response and the data
+of one answer can leave in either order.
+
+Inbound messages
+~~~~~~~~~~~~~~~~
+
+Responses are always taken. Completions and data requests go to both tables in
+the next cycle on ``home_tbl_rsp_valid_o``. Any other opcode is logged as
+``RC_ERR_UNEXP_RSP``. Data beats pass through a two-entry FIFO to the miss
+table, which keeps one beat a cycle flowing. A beat whose transaction ID names
+the writeback table is taken, dropped and logged as ``RC_ERR_UNEXP_DATA``.
+
+Each source of records (abort, recall, response, data) holds one record, and
+the port sends the lowest held source each cycle on its record lane. A record
+that finds its source's record still held is lost, and ``home_regs_err_lost_o``
+pulses once for it.
+
+Figures
+~~~~~~~
+
+A recall taken at cycle t is in the ring at t + 1 and can enter the pipeline at
+once. With the pipeline answering P cycles after it takes a recall, the answer
+is in the buffer one cycle later and on the port one cycle after that, so the
+answer leaves at t + P + 3. An answer slot is owed from the pipeline's take to
+the load of beat 0, P + 2 cycles, so four slots carry 4 / (P + 2) lines a cycle.
+That is 0.5 lines a cycle, the bound of one data channel at two beats a line, for
+P up to 6.
+
+The port's testbench measures both with a pipeline model that answers 4 cycles
+after it takes a recall and a home that is always ready. The figures below are
+those of the product size. At the formal size the answer buffer has two entries
+and the rate is not a target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - recall answer on the port after the recall is taken, no other recall queued
+     - 12 cycles
+     - 7 cycles
+     - ``make unit UNIT=cha_rc_home_port_tb``
+   * - dirty recalls of one home answered back to back
+     - 0.45 lines a cycle
+     - 0.500 lines a cycle
+     - ``make unit UNIT=cha_rc_home_port_tb``
+
+
 Registers and error log
 -----------------------
+
+``cha_rc_regs`` holds the APB4 registers, the counters, the timeout tick and
+the interrupt, and ``cha_rc_error_log`` holds the error log. The register map
+is in the specification, and ``sw/cha_rc_regs.h`` gives it to software. The
+script ``dv/unit/rc_regs/check_rc_register_map.py`` compares the register
+table of the specification, the header, the offsets of ``cha_rc_pkg`` and the
+decode of ``cha_rc_regs`` and fails on any difference or on a line it cannot
+parse.
+
+The port follows the home's APB4 rules. ``PREADY`` is always high, and the read
+data and ``PSLVERR`` are captured in the setup phase. ``PSLVERR`` is raised for
+an unmapped offset, including any offset with bits [1:0] set, and for a write
+to a read-only register, and such a write changes nothing. A read of a
+write-only register returns 0. Writes act in the access phase and change only
+the bytes whose ``PSTRB`` bit is set.
+
+.. list-table:: Register block ports
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``regs_cdc_fab_enable_o``
+     - out
+     - ``FAB_CTRL`` ENABLE
+   * - ``cdc_regs_*_i``
+     - in
+     - ``FAB_STATUS`` fields from the crossing
+   * - ``regs_all_timeout_tick_o``
+     - out
+     - one-cycle pulse every ``MISS_TIMEOUT`` cycles, none while it is 0
+   * - ``regs_home_abort_o``
+     - out
+     - pulse per home in the access cycle of a ``HOME_CMD`` write with ``PSTRB[0]`` set
+   * - ``home_abort_i``, ``pipe_regs_abort_busy_i``
+     - in
+     - abort of a home, and the pipeline's level while it ends the home's entries
+   * - ``home_regs_epoch_i``
+     - in
+     - epoch of each home
+   * - ``pipe_regs_lines_valid_i``
+     - in
+     - valid lines of each home's quarter
+   * - ``pipe_regs_events_i``, ``wb_regs_events_i``
+     - in
+     - counter events of the pipeline with its miss table, and of the writeback table
+   * - ``err_valid_i``, ``err_rec_i``
+     - in
+     - error records, one lane a source
+   * - ``home_regs_err_lost_i``
+     - in
+     - a record that a home port could not queue, per home
+
+``ABORT_BUSY`` of a home is a register of the abort pulse or the pipeline's
+busy level, because that level starts a cycle after the abort. It reads 1 from
+the cycle after the abort until the cycle after the level falls, and the fall
+sets the home's abort done bit in ``IRQ_STATUS``.
+
+The tick counter restarts after every tick. When you write a smaller
+``MISS_TIMEOUT``, the next tick comes at most that many cycles later. An entry
+of the miss or writeback table reports after two ticks, so between one and
+two timeouts after it started.
+
+The counters add the events of the three units in a register stage and count
+them a cycle later, saturating at 0xFFFFFFFF. A ``COUNTER_CLEAR`` write drops
+every event before its access cycle and keeps those of that cycle. The
+timeout bit of ``IRQ_STATUS`` is set from the unregistered sum, so the
+interrupt follows a timeout within 2 cycles.
+
+A status bit is set by its event and cleared by writing 1 to it, and an event
+in the same cycle as the clearing write leaves the bit set. ``irq_o`` is
+registered from the enabled status bits, so it follows them one cycle later.
+
+The error log keeps ``RC_LOG_DEPTH`` (8) records in a ring of flops. Each lane
+carries one record a cycle, and the records of one cycle enter the log in the
+next cycle in lane order: the home ports first, then the miss table of each
+home, the writeback table of each home and the pipeline. When the log has room
+for fewer records than arrive, the first ones in that order are stored, and
+the rest add to the lost count in ``ERRLOG_STATUS``, which saturates at
+0xFFFF. A record that a home port could not queue on its way to the log adds to
+the lost count in the same way. A record that enters sets ``IRQ_STATUS`` bit 0, and a lost one sets bit
+1. ``ERRLOG_ADDR_LO`` and ``ERRLOG_ADDR_HI`` give the byte address of the
+record's line, with bits [5:0] zero. Any write to ``ERRLOG_POP`` removes the
+oldest record, and a write to an empty log does nothing.
+
+``cha_rc_regs_checker`` is bound to ``cha_rc_regs``. It asserts ``PREADY``,
+``PSLVERR`` only in the access phase, abort pulses only from a ``HOME_CMD``
+write, the abort busy bits, the interrupt rising and falling a cycle after the
+enabled status, the tick period, counters that only grow between clears, and
+the error log against a reference log. The unit testbench ``cha_rc_regs_tb``
+(``make unit UNIT=cha_rc_regs_tb``) checks reset values, byte strobes, every
+``PSLVERR`` case, write-only reads, the tick, aborts, interrupts, counters,
+lines valid and the error log with lost records, at both sizes. It passed 323
+checks at the product size and 314 at the formal size with seed 1.
