@@ -276,7 +276,8 @@ taken in a later cycle against the installed line.
    * - Fill
      - Takes an invalid way, otherwise the pseudo-LRU way. Writes the tag, sets
        the line valid (dirty if the oldest waiter is a store with enabled
-       bytes), completes the oldest waiter and hands the others to replay.
+       bytes), completes the oldest waiter, and the next one too when it is a
+       load, and hands the others to replay.
      - Writes both beats in S2, or in S3 after reading a dirty victim in S2.
        The victim goes to the writeback table in S3, or the reservation is given
        back when the way was invalid.
@@ -323,7 +324,13 @@ Ordering
 Requests to one line complete in the order S1 sees them. A request that meets a
 miss entry of its line joins the end of the entry's list. The fill completes the
 oldest waiter and leaves the entry in the CAM in a replay state until the rest
-have replayed, so a newer request to the line joins behind them. A replay that
+have replayed, so a newer request to the line joins behind them. When the next
+waiter is a load, the fill completes it as well, from the fill data with the
+oldest waiter's store merged in. Its response leaves in the cycle after the
+first one, through a one-entry register that holds it while S3 responds. S0
+lets a fill take a second load only while that register is empty and no other
+fill with a second load is in S1 to S3, so the register never needs two
+places. A replay that
 misses again, because a recall or a victim took the line, turns its own entry
 back into a miss, with the rest of the list still behind it. Every fill
 therefore completes one request, and a replay never needs a free entry.
@@ -359,18 +366,18 @@ Throughput and latency
      - 2 (request, fill)
      - 0.5 by slots, 0.355 by 32 entries over 90 cycles
    * - Load misses, both beats a line
-     - 4 (two requests, fill, replay)
-     - 0.25 by slots
+     - 3 (two requests, a fill that completes both)
+     - 0.333 by slots
    * - Load and full-beat store hits
      - 1
      - 1
 
-The second stream has no slack. Its target equals the slot bound, so it is met
-only if every slot is used, and a load stream makes no stall because its
-victims are clean. The 64 tags also bound it: two tags a line allow 32 lines in
-flight, so each line must finish within 128 cycles of its first request. With
-the home answering in 80 cycles, the crossings, the pipeline and any wait in the
-request FIFO behind fills and replays share the remaining 48 cycles.
+The second stream would have no slack with four slots a line (two requests, a
+fill and a replay), so the fill completes the second load itself. The 64 tags
+also bound the stream: two tags a line allow 32 lines in flight, so each line
+must finish within 128 cycles of its first request. With the home answering in
+80 cycles, the crossings, the pipeline and any wait in the request FIFO share
+the remaining 48 cycles.
 
 .. list-table:: Latencies in home cycles
    :header-rows: 1
@@ -379,7 +386,7 @@ request FIFO behind fills and replays share the remaining 48 cycles.
    * - Path
      - Cycles
    * - Load hit, S0 to the response
-     - 3
+     - 3, or 4 right behind a fill that completes two loads
    * - Miss allocated in S1 to the read-own offered to the home unit
      - 1, with a writeback reservation free
    * - Second grant beat taken to the acknowledge offered

@@ -48,7 +48,9 @@ module cha_rc_pipe_checker
     input logic                  [ RC_WAYS-1:0]            new_valid_s1,
     input logic                  [ RC_WAYS-1:0]            valid_s1,
     input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_en_s2,
-    input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_we_s3
+    input logic                  [ RC_WAYS-1:0][BEATS-1:0] data_we_s3,
+    input logic                                            second_valid_s3,
+    input logic                                            skid_valid_q
 );
 
   default clocking cb @(posedge clk);
@@ -81,6 +83,10 @@ module cha_rc_pipe_checker
   assert property (s1_valid_q && s1_stall |-> !take_any);
   a_abort_never_stalls :
   assert property (abort_s1 |-> !s1_stall);
+
+  // A fill's second response never meets a held one
+  a_skid_free_for_second :
+  assert property (second_valid_s3 |-> !skid_valid_q);
 
   // A line is in one way at most
   a_one_way :

@@ -64,6 +64,7 @@ package cha_rc_core_pkg;
     cha_line_t line;
     logic retry_done;
     logic unpark;
+    logic second;
   } cha_rc_miss_update_t;
 
   // Operation moving from S0 to S1
@@ -76,6 +77,9 @@ package cha_rc_core_pkg;
     cha_rc_acc_op_e opcode;
     cha_rc_home_t home;
     logic [TXN_ID_W-1:0] trk;
+    logic second;
+    cha_rc_tag_t second_tag;
+    logic second_beat;
   } cha_rc_s1_op_t;
 
 endpackage

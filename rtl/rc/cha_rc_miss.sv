@@ -15,6 +15,9 @@ module cha_rc_miss
     // Candidates for S0
     output logic              miss_pipe_fill_valid_s0_o,
     output cha_rc_cand_t      miss_pipe_fill_s0_o,
+    output logic              miss_pipe_fill_second_s0_o,
+    output cha_rc_tag_t       miss_pipe_fill_second_tag_s0_o,
+    output logic              miss_pipe_fill_second_beat_s0_o,
     output logic              miss_pipe_replay_valid_s0_o,
     output logic              miss_pipe_replay_error_s0_o,
     output cha_rc_cand_t      miss_pipe_replay_s0_o,
@@ -242,6 +245,12 @@ module cha_rc_miss
   assign miss_pipe_fill_s0_o.beat = tag_beat[head_q[fill_entry]];
   assign miss_pipe_fill_s0_o.opcode = cha_rc_acc_op_e'(tag_store[head_q[fill_entry]]);
 
+  // Offer the waiter behind the oldest when it is a load, which the fill can complete too
+  assign miss_pipe_fill_second_tag_s0_o = tag_next[head_q[fill_entry]];
+  assign miss_pipe_fill_second_beat_s0_o = tag_beat[miss_pipe_fill_second_tag_s0_o];
+  assign miss_pipe_fill_second_s0_o = (head_q[fill_entry] != tail_q[fill_entry])
+      && !tag_store[miss_pipe_fill_second_tag_s0_o];
+
   // Offer the cursor of an entry that replays or drains its errors
   logic [RC_MISS-1:0] replay_ready;
   cha_rc_miss_idx_t replay_entry;
@@ -420,12 +429,20 @@ module cha_rc_miss
 
   // Update the entries
   cha_rc_tag_t next_of_head;
+  cha_rc_tag_t next_of_second;
   cha_rc_tag_t next_of_cursor;
   logic last_waiter;
+  logic second_last;
+  cha_rc_tag_t fill_head;
+  logic fill_empties;
 
   assign next_of_head = tag_next[head_q[update.entry]];
   assign next_of_cursor = tag_next[cursor_q[replay_entry]];
   assign last_waiter = (head_q[update.entry] == tail_q[update.entry]);
+  assign next_of_second = tag_next[next_of_head];
+  assign second_last = (next_of_head == tail_q[update.entry]);
+  assign fill_head = update.second ? next_of_second : next_of_head;
+  assign fill_empties = update.second ? second_last : last_waiter;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,15 +538,15 @@ module cha_rc_miss
             end
             MISS_ACT_FILL: begin
               if (this_update) begin
-                head_q[e] <= next_of_head;
+                head_q[e] <= fill_head;
                 fill_picked_q[e] <= 1'b0;
                 reserved_q[e] <= 1'b0;
-                if (last_waiter) begin
+                if (fill_empties) begin
                   if (ack_pending_q[e] && !ack_leaving[e]) kind_q[e] <= ENTRY_DONE;
                   else valid_q[e] <= 1'b0;
                 end else begin
                   kind_q[e] <= ENTRY_REPLAY;
-                  cursor_q[e] <= next_of_head;
+                  cursor_q[e] <= fill_head;
                   cursor_valid_q[e] <= 1'b1;
                 end
               end

@@ -89,12 +89,19 @@ module cha_rc_pipe
     logic answer_from_wb;
     logic [TXN_ID_W-1:0] trk;
     logic error_op;
+    logic second;
+    cha_rc_tag_t second_tag;
+    logic second_beat;
   } late_op_t;
 
   // Connect the miss table and the arrays
 
   logic miss_fill_valid;
   cha_rc_cand_t miss_fill;
+  logic miss_fill_second;
+  cha_rc_tag_t miss_fill_second_tag;
+  logic miss_fill_second_beat;
+  logic fill_second_ok;
   logic miss_replay_valid;
   logic miss_replay_error;
   cha_rc_cand_t miss_replay;
@@ -124,59 +131,62 @@ module cha_rc_pipe
   cha_rc_home_t home_s1;
 
   cha_rc_miss u_miss (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .pipe_miss_new_valid_s0_i     (take_new),
-      .pipe_miss_new_req_s0_i       (cdc_pipe_req_i),
-      .miss_pipe_fill_valid_s0_o    (miss_fill_valid),
-      .miss_pipe_fill_s0_o          (miss_fill),
-      .miss_pipe_replay_valid_s0_o  (miss_replay_valid),
-      .miss_pipe_replay_error_s0_o  (miss_replay_error),
-      .miss_pipe_replay_s0_o        (miss_replay),
-      .miss_pipe_retry_valid_s0_o   (miss_retry_valid),
-      .miss_pipe_retry_s0_o         (miss_retry),
-      .pipe_miss_recall_valid_s0_i  (home_pipe_recall_valid_i),
-      .pipe_miss_recall_line_s0_i   (home_pipe_recall_i.line),
-      .miss_pipe_recall_blocked_s0_o(recall_blocked),
-      .pipe_miss_take_fill_s0_i     (take_fill),
-      .pipe_miss_take_replay_s0_i   (take_replay),
-      .pipe_miss_take_retry_s0_i    (take_retry),
-      .miss_pipe_payload_s1_o       (waiting_payload_s1),
-      .miss_pipe_fill_line_s1_o     (fill_line_s1),
-      .pipe_miss_lookup_line_s1_i   (s1_q.line),
-      .miss_pipe_cam_hit_s1_o       (cam_hit_s1),
-      .miss_pipe_cam_miss_s1_o      (cam_miss_s1),
-      .miss_pipe_cam_entry_s1_o     (cam_entry_s1),
-      .miss_pipe_park_hit_s1_o      (park_hit_s1),
-      .miss_pipe_parked_s1_o        (parked_s1),
-      .miss_pipe_free_s1_o          (free_s1),
-      .pipe_miss_entry_s1_i         (s1_q.entry),
-      .miss_pipe_entry_replay_s1_o  (entry_replay_s1),
-      .pipe_miss_update_s1_i        (miss_update),
-      .pipe_miss_abort_home_s1_i    (home_s1),
-      .wb_pipe_lookup_hit_i         (wb_pipe_lookup_hit_i),
-      .wb_pipe_lookup_entry_i       (wb_pipe_lookup_entry_i),
-      .wb_pipe_reserve_ok_i         (wb_pipe_reserve_ok_i),
-      .miss_wb_reserve_o            (pipe_wb_reserve_o),
-      .miss_wb_release_count_o      (miss_release_count),
-      .wb_miss_free_valid_i         (wb_miss_free_valid_i),
-      .wb_miss_free_entry_i         (wb_miss_free_entry_i),
-      .miss_home_req_valid_o        (miss_home_req_valid_o),
-      .home_miss_req_ready_i        (home_miss_req_ready_i),
-      .miss_home_req_o              (miss_home_req_o),
-      .home_tbl_rsp_valid_i         (home_tbl_rsp_valid_i),
-      .home_tbl_rsp_i               (home_tbl_rsp_i),
-      .home_miss_dat_valid_i        (home_miss_dat_valid_i),
-      .miss_home_dat_ready_o        (miss_home_dat_ready_o),
-      .home_miss_dat_i              (home_miss_dat_i),
-      .miss_home_ack_valid_o        (miss_home_ack_valid_o),
-      .home_miss_ack_ready_i        (home_miss_ack_ready_i),
-      .miss_home_ack_trk_o          (miss_home_ack_trk_o),
-      .regs_all_timeout_tick_i      (regs_all_timeout_tick_i),
-      .miss_regs_err_valid_o        (miss_regs_err_valid_o),
-      .miss_regs_err_rec_o          (miss_regs_err_rec_o),
-      .miss_regs_events_o           (miss_events),
-      .miss_pipe_error_busy_o       (miss_error_busy)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .pipe_miss_new_valid_s0_i       (take_new),
+      .pipe_miss_new_req_s0_i         (cdc_pipe_req_i),
+      .miss_pipe_fill_valid_s0_o      (miss_fill_valid),
+      .miss_pipe_fill_s0_o            (miss_fill),
+      .miss_pipe_fill_second_s0_o     (miss_fill_second),
+      .miss_pipe_fill_second_tag_s0_o (miss_fill_second_tag),
+      .miss_pipe_fill_second_beat_s0_o(miss_fill_second_beat),
+      .miss_pipe_replay_valid_s0_o    (miss_replay_valid),
+      .miss_pipe_replay_error_s0_o    (miss_replay_error),
+      .miss_pipe_replay_s0_o          (miss_replay),
+      .miss_pipe_retry_valid_s0_o     (miss_retry_valid),
+      .miss_pipe_retry_s0_o           (miss_retry),
+      .pipe_miss_recall_valid_s0_i    (home_pipe_recall_valid_i),
+      .pipe_miss_recall_line_s0_i     (home_pipe_recall_i.line),
+      .miss_pipe_recall_blocked_s0_o  (recall_blocked),
+      .pipe_miss_take_fill_s0_i       (take_fill),
+      .pipe_miss_take_replay_s0_i     (take_replay),
+      .pipe_miss_take_retry_s0_i      (take_retry),
+      .miss_pipe_payload_s1_o         (waiting_payload_s1),
+      .miss_pipe_fill_line_s1_o       (fill_line_s1),
+      .pipe_miss_lookup_line_s1_i     (s1_q.line),
+      .miss_pipe_cam_hit_s1_o         (cam_hit_s1),
+      .miss_pipe_cam_miss_s1_o        (cam_miss_s1),
+      .miss_pipe_cam_entry_s1_o       (cam_entry_s1),
+      .miss_pipe_park_hit_s1_o        (park_hit_s1),
+      .miss_pipe_parked_s1_o          (parked_s1),
+      .miss_pipe_free_s1_o            (free_s1),
+      .pipe_miss_entry_s1_i           (s1_q.entry),
+      .miss_pipe_entry_replay_s1_o    (entry_replay_s1),
+      .pipe_miss_update_s1_i          (miss_update),
+      .pipe_miss_abort_home_s1_i      (home_s1),
+      .wb_pipe_lookup_hit_i           (wb_pipe_lookup_hit_i),
+      .wb_pipe_lookup_entry_i         (wb_pipe_lookup_entry_i),
+      .wb_pipe_reserve_ok_i           (wb_pipe_reserve_ok_i),
+      .miss_wb_reserve_o              (pipe_wb_reserve_o),
+      .miss_wb_release_count_o        (miss_release_count),
+      .wb_miss_free_valid_i           (wb_miss_free_valid_i),
+      .wb_miss_free_entry_i           (wb_miss_free_entry_i),
+      .miss_home_req_valid_o          (miss_home_req_valid_o),
+      .home_miss_req_ready_i          (home_miss_req_ready_i),
+      .miss_home_req_o                (miss_home_req_o),
+      .home_tbl_rsp_valid_i           (home_tbl_rsp_valid_i),
+      .home_tbl_rsp_i                 (home_tbl_rsp_i),
+      .home_miss_dat_valid_i          (home_miss_dat_valid_i),
+      .miss_home_dat_ready_o          (miss_home_dat_ready_o),
+      .home_miss_dat_i                (home_miss_dat_i),
+      .miss_home_ack_valid_o          (miss_home_ack_valid_o),
+      .home_miss_ack_ready_i          (home_miss_ack_ready_i),
+      .miss_home_ack_trk_o            (miss_home_ack_trk_o),
+      .regs_all_timeout_tick_i        (regs_all_timeout_tick_i),
+      .miss_regs_err_valid_o          (miss_regs_err_valid_o),
+      .miss_regs_err_rec_o            (miss_regs_err_rec_o),
+      .miss_regs_events_o             (miss_events),
+      .miss_pipe_error_busy_o         (miss_error_busy)
   );
 
   logic tag_rd_en_s0;
@@ -252,33 +262,36 @@ module cha_rc_pipe
   assign s0_enable = !(s1_valid_q && s1_stall) && !abort_s1;
 
   cha_rc_pipe_pick u_pick (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .pipe_pick_enable_s0_i        (s0_enable),
-      .home_abort_i                 (home_abort_i),
-      .cdc_pipe_req_valid_i         (cdc_pipe_req_valid_i),
-      .cdc_pipe_req_opcode_i        (cdc_pipe_req_i.opcode),
-      .cdc_pipe_req_tag_i           (cdc_pipe_req_i.tag),
-      .cdc_pipe_req_addr_i          (cdc_pipe_req_i.addr),
-      .home_pipe_recall_valid_i     (home_pipe_recall_valid_i),
-      .home_pipe_recall_i           (home_pipe_recall_i),
-      .miss_pipe_fill_valid_s0_i    (miss_fill_valid),
-      .miss_pipe_fill_s0_i          (miss_fill),
-      .miss_pipe_replay_valid_s0_i  (miss_replay_valid),
-      .miss_pipe_replay_error_s0_i  (miss_replay_error),
-      .miss_pipe_replay_s0_i        (miss_replay),
-      .miss_pipe_retry_valid_s0_i   (miss_retry_valid),
-      .miss_pipe_retry_s0_i         (miss_retry),
-      .miss_pipe_recall_blocked_s0_i(recall_blocked),
-      .pick_take_abort_s0_o         (take_abort),
-      .pick_take_fill_s0_o          (take_fill),
-      .pick_take_recall_s0_o        (take_recall),
-      .pick_take_replay_s0_o        (take_replay),
-      .pick_take_retry_s0_o         (take_retry),
-      .pick_take_new_s0_o           (take_new),
-      .pick_take_any_s0_o           (take_any),
-      .pick_op_s0_o                 (s0_op),
-      .pick_abort_pending_o         (abort_pending)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .pipe_pick_enable_s0_i          (s0_enable),
+      .home_abort_i                   (home_abort_i),
+      .cdc_pipe_req_valid_i           (cdc_pipe_req_valid_i),
+      .cdc_pipe_req_opcode_i          (cdc_pipe_req_i.opcode),
+      .cdc_pipe_req_tag_i             (cdc_pipe_req_i.tag),
+      .cdc_pipe_req_addr_i            (cdc_pipe_req_i.addr),
+      .home_pipe_recall_valid_i       (home_pipe_recall_valid_i),
+      .home_pipe_recall_i             (home_pipe_recall_i),
+      .miss_pipe_fill_valid_s0_i      (miss_fill_valid),
+      .miss_pipe_fill_s0_i            (miss_fill),
+      .pipe_pick_fill_second_s0_i     (fill_second_ok),
+      .miss_pipe_fill_second_tag_s0_i (miss_fill_second_tag),
+      .miss_pipe_fill_second_beat_s0_i(miss_fill_second_beat),
+      .miss_pipe_replay_valid_s0_i    (miss_replay_valid),
+      .miss_pipe_replay_error_s0_i    (miss_replay_error),
+      .miss_pipe_replay_s0_i          (miss_replay),
+      .miss_pipe_retry_valid_s0_i     (miss_retry_valid),
+      .miss_pipe_retry_s0_i           (miss_retry),
+      .miss_pipe_recall_blocked_s0_i  (recall_blocked),
+      .pick_take_abort_s0_o           (take_abort),
+      .pick_take_fill_s0_o            (take_fill),
+      .pick_take_recall_s0_o          (take_recall),
+      .pick_take_replay_s0_o          (take_replay),
+      .pick_take_retry_s0_o           (take_retry),
+      .pick_take_new_s0_o             (take_new),
+      .pick_take_any_s0_o             (take_any),
+      .pick_op_s0_o                   (s0_op),
+      .pick_abort_pending_o           (abort_pending)
   );
 
   assign pipe_cdc_req_ready_o = take_new;
@@ -513,6 +526,7 @@ module cha_rc_pipe
       else if (req_park_s1) miss_update.act = MISS_ACT_PARK;
       miss_update.retry_done = is_retry_s1;
       miss_update.unpark = is_retry_s1 && (req_join_s1 || req_hit_s1 || req_alloc_s1);
+      miss_update.second = is_fill_s1 && s1_q.second;
     end
   end
 
@@ -568,6 +582,9 @@ module cha_rc_pipe
     s2_next.answer_from_wb = recall_wb_s1;
     s2_next.trk = s1_q.trk;
     s2_next.error_op = is_error_s1;
+    s2_next.second = is_fill_s1 && s1_q.second;
+    s2_next.second_tag = s1_q.second_tag;
+    s2_next.second_beat = s1_q.second_beat;
     if (s2_next.merge_store) s2_next.s3_write_beats[s1_q.beat] = 1'b1;
     if (victim_dirty_s1) s2_next.s3_write_beats = '1;
   end
@@ -675,21 +692,58 @@ module cha_rc_pipe
     end
   end
 
-  // Send the accelerator response
+  // Build the accelerator responses of S3, a fill's second load after its first
+  cha_rc_acc_rsp_t first_rsp_s3;
+  cha_rc_acc_rsp_t second_rsp_s3;
+  logic first_valid_s3;
+  logic second_valid_s3;
+
   always_comb begin
-    pipe_cdc_rsp_valid_o = s3_valid_q && s3_q.respond;
-    pipe_cdc_rsp_o = '0;
-    pipe_cdc_rsp_o.opcode = s3_q.opcode;
-    pipe_cdc_rsp_o.tag = s3_q.tag;
-    pipe_cdc_rsp_o.error = s3_q.error;
+    first_valid_s3 = s3_valid_q && s3_q.respond;
+    first_rsp_s3 = '0;
+    first_rsp_s3.opcode = s3_q.opcode;
+    first_rsp_s3.tag = s3_q.tag;
+    first_rsp_s3.error = s3_q.error;
     if (s3_q.load_array) begin
-      pipe_cdc_rsp_o.data   = array_line_s3.data[s3_q.beat];
-      pipe_cdc_rsp_o.poison = array_line_s3.poison[s3_q.beat];
+      first_rsp_s3.data   = array_line_s3.data[s3_q.beat];
+      first_rsp_s3.poison = array_line_s3.poison[s3_q.beat];
     end else if (s3_q.load_fill) begin
-      pipe_cdc_rsp_o.data   = line_s3_q.data[s3_q.beat];
-      pipe_cdc_rsp_o.poison = line_s3_q.poison[s3_q.beat];
+      first_rsp_s3.data   = line_s3_q.data[s3_q.beat];
+      first_rsp_s3.poison = line_s3_q.poison[s3_q.beat];
+    end
+    second_valid_s3 = s3_valid_q && s3_q.second;
+    second_rsp_s3 = '0;
+    second_rsp_s3.opcode = ACC_LOAD;
+    second_rsp_s3.tag = s3_q.second_tag;
+    second_rsp_s3.data = line_s3_q.data[s3_q.second_beat];
+    second_rsp_s3.poison = line_s3_q.poison[s3_q.second_beat];
+  end
+
+  // Send one response a cycle. A fill's second response waits in the skid register while S3
+  // responds, and no fill takes a second load until the register is empty and no such fill is
+  // in S1 to S3, so the register never has to hold two.
+  logic skid_valid_q;
+  cha_rc_acc_rsp_t skid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= first_valid_s3;
+    end else begin
+      skid_valid_q <= first_valid_s3 && second_valid_s3;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (skid_valid_q) skid_q <= first_rsp_s3;
+    else skid_q <= second_rsp_s3;
+  end
+
+  assign pipe_cdc_rsp_valid_o = skid_valid_q || first_valid_s3;
+  assign pipe_cdc_rsp_o = skid_valid_q ? skid_q : first_rsp_s3;
+  assign fill_second_ok = miss_fill_second && !skid_valid_q && !(s1_valid_q && s1_q.second)
+      && !(s2_valid_q && s2_q.second) && !(s3_valid_q && s3_q.second);
 
   // Answer the recall, unless its home was aborted since it was taken
   always_comb begin

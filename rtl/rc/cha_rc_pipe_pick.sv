@@ -17,6 +17,9 @@ module cha_rc_pipe_pick
     input  cha_rc_recall_t                home_pipe_recall_i,
     input  logic                          miss_pipe_fill_valid_s0_i,
     input  cha_rc_cand_t                  miss_pipe_fill_s0_i,
+    input  logic                          pipe_pick_fill_second_s0_i,
+    input  cha_rc_tag_t                   miss_pipe_fill_second_tag_s0_i,
+    input  logic                          miss_pipe_fill_second_beat_s0_i,
     input  logic                          miss_pipe_replay_valid_s0_i,
     input  logic                          miss_pipe_replay_error_s0_i,
     input  cha_rc_cand_t                  miss_pipe_replay_s0_i,
@@ -84,6 +87,9 @@ module cha_rc_pipe_pick
       pick_op_s0_o.beat = cand_s0.beat;
       pick_op_s0_o.opcode = cand_s0.opcode;
       pick_op_s0_o.home = rc_line_home(cand_s0.line);
+      pick_op_s0_o.second = pick_take_fill_s0_o && pipe_pick_fill_second_s0_i;
+      pick_op_s0_o.second_tag = miss_pipe_fill_second_tag_s0_i;
+      pick_op_s0_o.second_beat = miss_pipe_fill_second_beat_s0_i;
     end else if (pick_take_recall_s0_o) begin
       pick_op_s0_o.op   = PIPE_OP_RECALL;
       pick_op_s0_o.line = home_pipe_recall_i.line;
