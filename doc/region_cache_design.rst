@@ -251,8 +251,8 @@ moves later, in S2 and S3, and never changes a decision.
 S0 picks in this order: a pending abort, then fills and recalls, which take turns
 when both wait, then replays and error responses of waiting requests, then the
 retry of the oldest parked request, and new accelerator requests last. A recall
-whose line belongs to a miss entry that has acknowledged its grant but not yet
-filled is not taken. That entry's fill is picked instead, and the recall is
+whose line belongs to a miss entry that has both beats of its grant but has not
+yet filled is not taken. That entry's fill is picked instead, and the recall is
 taken in a later cycle against the installed line.
 
 .. list-table:: Operations
@@ -327,13 +327,13 @@ oldest waiter and leaves the entry in the CAM in a replay state until the rest
 have replayed, so a newer request to the line joins behind them. When the next
 waiter is a load, the fill completes it as well, from the fill data with the
 oldest waiter's store merged in. Its response leaves in the cycle after the
-first one, through a one-entry register that holds it while S3 responds. S0
-lets a fill take a second load only while that register is empty and no other
-fill with a second load is in S1 to S3, so the register never needs two
-places. A replay that
-misses again, because a recall or a victim took the line, turns its own entry
-back into a miss, with the rest of the list still behind it. Every fill
-therefore completes one request, and a replay never needs a free entry.
+first one, and a response that S3 makes in that cycle waits in a one-entry
+register, as do the next ones until a cycle in which S3 makes none. S0 lets a
+fill take a second load only while that register is empty and no other fill with
+a second load is in S1 to S3, so the register never needs two places. A replay
+that misses again, because a recall or a victim took the line, turns its own
+entry back into a miss, with the rest of the list still behind it. Every fill
+therefore completes at least one request, and a replay never needs a free entry.
 
 A new request that misses when no entry is free, or while other requests are
 parked, goes to the parked list. A new request whose line matches a parked
@@ -484,8 +484,9 @@ if either beat had ``error`` set, ends as an error entry and gives its
 reservation back. The acknowledge waits for neither the fill op nor the
 pipeline. An entry is not freed, and does not offer a new read-own after missing
 again, until its acknowledge has left, so its transaction ID is never reused
-while the home waits for that acknowledge. Read-own offers and acknowledges go out per home, lowest entry
-first, and an offer once shown is held until the home unit takes it.
+while the home waits for that acknowledge. Read-own offers and acknowledges go
+out per home, lowest entry first, and an offer once shown is held until the home
+unit takes it.
 
 Each miss entry counts timeout ticks in a 2-bit age and reports once at age 2.
 The miss lane of home h carries, in this order, a beat error (``RC_ERR_ANSWER``
