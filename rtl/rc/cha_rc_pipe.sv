@@ -719,9 +719,9 @@ module cha_rc_pipe
     second_rsp_s3.poison = line_s3_q.poison[s3_q.second_beat];
   end
 
-  // Send one response a cycle. A fill's second response waits in the skid register while S3
-  // responds, and no fill takes a second load until the register is empty and no such fill is
-  // in S1 to S3, so the register never has to hold two.
+  // Send one response a cycle. The skid register holds the response that cannot leave yet, and
+  // no fill takes a second load until the register is empty and no such fill is in S1 to S3,
+  // so the register never has to hold two.
   logic skid_valid_q;
   cha_rc_acc_rsp_t skid_q;
 
