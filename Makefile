@@ -22,6 +22,7 @@ FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
 .PHONY: all lint test vl-build coverage elab synth sim unit model formal formal-deep mutants filelists clean
 .PHONY: rc-filelists rc-sim rc-vl-build rc-test
+.PHONY: sys-filelists sys-sim
 
 all: lint test elab
 
@@ -108,6 +109,23 @@ rc-test: rc-filelists
 	@$(MAKE) -s rc-vl-build
 	@echo "test: region cache, Verilator"
 	@TB=rc SIM_BINARY=$(RC_VL_BINARY) bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
+
+# System testbench: the home agent with the region cache on its region port 0. Nested lists are
+# expanded in place, and files that both tops list are kept once
+SYS_TB_LIST := $(BUILD)/sys_tb.f
+SYS_SIM_DIR := $(BUILD)/sys_sim/$(TEST)_$(SEED)
+
+sys-filelists:
+	@mkdir -p $(BUILD)
+	@while read -r line; do \
+	    case "$$line" in "-f "*) cat $(REPO)/$${line#-f } ;; *) echo "$$line" ;; esac; \
+	  done < $(REPO)/dv/tb_sys/cha_sys_tb.f \
+	  | sed -e 's#^rtl/#$(RTL_DIR)/#' -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' \
+	  | awk '!seen[$$0]++' > $(SYS_TB_LIST).$$$$ && mv -f $(SYS_TB_LIST).$$$$ $(SYS_TB_LIST)
+
+sys-sim: sys-filelists
+	@mkdir -p $(SYS_SIM_DIR)
+	cd $(SYS_SIM_DIR) && $(call SIM_RUN,$(SYS_TB_LIST),$(SEED),$(TEST),$(SIM_OPTS),cha_sys_tb)
 
 # Line and branch coverage of the design and the test plan's cover points, from the data of the
 # Verilator run in make test; without that data it builds and runs the list itself
