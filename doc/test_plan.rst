@@ -470,6 +470,80 @@ Second review cases
      - ``r_busy_full_filter``
      - listed
 
+System tests
+------------
+
+The system testbench ``cha_sys_tb`` (``dv/tb_sys/``) joins the region cache to
+the home agent. One ``cha_top`` (instance 0, 3.0 ns clock) has its region port 0
+wired to home port 0 of ``cha_rc_top``. The cache's home ports 1 to 3 are served
+by the behavioural homes of the cache's testbench, and the home's region ports 1
+to 3 stay isolated with their inputs idle. The host model, the AXI memory model
+and the home's APB driver come from the home's testbench, the cache's APB driver
+from the cache's testbench, and an accelerator driver of its own runs on the
+fabric clock with random valid and ready.
+
+The testbench keeps one shadow memory, written from the two specifications, for
+every line either agent touches. A line starts with the memory model's value
+(the behavioural home's value for homes 1 to 3). An accelerator store enters the
+shadow when the cache takes it, and a load must return the shadow as it stood
+then, because requests to one line complete in the order the cache took them. A
+host store enters the shadow when the host writes its Exclusive or Modified
+copy, and every host grant is compared with the shadow. A line is never given to
+one agent while a request of the other is open on it, so every load and every
+grant has exactly one expected value. Loads and grants are compared word by
+word, with the data of a poisoned word ignored and every poison bit compared.
+The lines of homes 1 to 3 are also checked by the cache testbench's reference
+model, which its behavioural homes use for grant, recall and writeback data.
+
+Each test ends with a flush. The host reads every line of home 0, which recalls
+it from the cache, and then writes back or evicts it, and after a quiet spell of
+200 cycles at the memory port memory must equal the shadow. The behavioural
+homes recall every line the cache still owns, and their memory must equal the
+shadow too. Every ``LINES_VALID`` register of the cache must then read 0, every
+read-own grant on region port 0 must have had its acknowledge, and
+``DROP_STALE``, ``DROP_ISOLATED`` and ``DROP_CREDIT`` of region 0 and
+``DROP_UNEXPECTED`` must read 0 at the home. The bound checkers of both tops run
+in every test, and a test fails on any of their reports.
+
+Run one test with ``make sys-sim TEST=sys_share SEED=1``, and the list with
+``TB=sys bash dv/run_tests.sh dv/tests/sys_tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Test
+     - What it does
+     - Status
+   * - ``sys_share``
+     - Fabric at 0.9 of the home clock, backpressure and answer delays at the host and memory. 48 lines of home 0 (12 in each of four cache sets, so fills make victims) and 12 lines of homes 1 to 3. 4,000 accelerator loads and full, partial and empty stores, with random host reads, upgrades, stores, writebacks and evicts on the lines of home 0. Fails if the cache counts no writeback or evict
+     - listed
+   * - ``sys_quiesce_full``
+     - Fabric at 1.2. Every line of the cache's home-0 quarter (64 sets by 8 ways, 512 lines) is made dirty, and ``LINES_VALID0`` must read 512. The reload sequence of the Region Cache Specification follows: port disabled, region 0 quiesced at the home, fabric reset, a second window, enable with epoch 2 (read in ``HOME_STATUS``), port enabled. The drain must end with 512 recalls answered with data, region 0 isolated and not failed, ``LINES_VALID0`` 0, ``RECALL_DATA`` 512 and memory equal to the shadow. Then 1,500 checked requests on 64 old lines and 32 lines of the new window, with host traffic, and the flush
+     - listed
+   * - ``sys_poison``
+     - Fabric at 0.5. RPOISON on three words of one line and an RRESP error on another, both on the accelerator's fetch. Loads must return exactly that poison with no error response, full-word stores must clear it and partial stores keep it, every grant must be acknowledged, ``ERROR_ANSWERS`` must read 0, and the home must show the memory error, log it and keep region 0 active with no failed bit. The host then reads both lines through recalls and gets their poison, 500 more requests run, and the flush compares memory's poison per word
+     - listed
+
+``sys_quiesce_full`` prints the drain as ``MEASURE sys_quiesce_full
+drain_cycles``, counted from the end of the access phase of the ``CMD`` write to
+the first cycle with the home's ``irq_o`` high (the quiesce-done interrupt is the
+only one enabled, and it rises up to 2 cycles after the event), together with the
+number of lines drained. One cache can own at most the 512 lines of its quarter
+at one home, so the home's target of 2,048 lines within 6,000 cycles cannot be
+set up from the cache. The figure is printed beside it and checked against no
+target, and the home's own figure comes from ``drain``.
+
+The system tests do not cover the following:
+
+* A host request and an accelerator request are never open on one line at
+  once, so the races between them on one line are not run here.
+* Only home 0 is quiesced in the reload, because the behavioural homes have no
+  quiesce. The cache holds none of their lines at that point.
+* The fabric clock runs at 0.5, 0.9 and 1.2 times the home clock and is never
+  stopped, and no reset falls in mid-traffic.
+* The tests run in the simulator only and add no coverage data.
+
 Formal properties
 -----------------
 

@@ -2,7 +2,8 @@
 # Run the regression lists: one line a test, "name seed [mark...]"; unit:NAME runs a unit
 # testbench. Marks: known-issue, simulator-only (not run in the Verilator build) and random-start
 # (the design starts from random two-state values drawn from the seed; simulator only). TB=rc runs
-# the region cache's testbench through its own make target, with its results kept apart.
+# the region cache's testbench through its own make target, with its results kept apart, and TB=sys
+# the system testbench in the same way.
 set -u
 lists=("$@")
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -13,6 +14,7 @@ size=${SIZE:-product}
 tb=${TB:-}
 sim_target=sim
 [ "$tb" = rc ] && sim_target=rc-sim
+[ "$tb" = sys ] && sim_target=sys-sim
 results=$build/results${tb:+_$tb}${sim_binary:+_verilator}_$size
 size_opts=""
 [ "$size" = formal ] && size_opts="+define+CHA_FORMAL_SIZE"

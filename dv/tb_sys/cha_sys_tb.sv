@@ -400,9 +400,16 @@ module cha_sys_tb;
   longint unsigned recalls_seen;
   longint unsigned recall_data_seen;
   longint unsigned credit_pulses;
+  longint unsigned grants_seen;
+  longint unsigned acks_seen;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (region_dat_out_valid[0] && region_dat_out_ready[0] && region_dat_out[0].beat == 1'b1
+          && !region_dat_out[0].error && region_dat_out[0].grant == GRANT_OWNED)
+        grants_seen++;
+      if (region_rsp_in_valid[0] && region_rsp_in_ready[0] && region_rsp_in[0].opcode == RSP_ACK)
+        acks_seen++;
       if (region_snp_valid[0] && region_snp_ready[0]) recalls_seen++;
       if (region_rsp_in_valid[0] && region_rsp_in_ready[0]
           && region_rsp_in[0].opcode == RSP_SNP_ACK_DATA)

@@ -4,6 +4,10 @@
   localparam logic [APB_ADDR_W-1:0] HOME_IRQ_STATUS = 12'h020;
   localparam logic [APB_ADDR_W-1:0] HOME_IRQ_ENABLE = 12'h024;
   localparam logic [APB_ADDR_W-1:0] HOME_ERRLOG_STATUS = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] HOME_DROP_UNEXPECTED = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REGION0_DROP_STALE = 12'h130;
+  localparam logic [APB_ADDR_W-1:0] REGION0_DROP_ISOLATED = 12'h134;
+  localparam logic [APB_ADDR_W-1:0] REGION0_DROP_CREDIT = 12'h138;
   localparam logic [APB_ADDR_W-1:0] REGION0_STATE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REGION0_CMD = 12'h104;
   localparam logic [APB_ADDR_W-1:0] REGION0_WIN0_BASE_LO = 12'h108;
@@ -18,6 +22,8 @@
   localparam logic [APB_DATA_W-1:0] FAB_STATUS_PORT_READY = 32'h1;
   localparam logic [APB_DATA_W-1:0] FAB_STATUS_REQS = 32'h7f00;
   localparam int unsigned COUNTER_RECALL_DATA = 3;
+  localparam int unsigned COUNTER_WRITEBACKS = 4;
+  localparam int unsigned COUNTER_EVICTS = 5;
   localparam int unsigned COUNTER_ERROR_ANSWERS = 6;
 
   // Windows of region 0: one MiB at 1 MiB, and after the reload a second MiB above it
@@ -285,6 +291,27 @@
     host_drain("end of shared traffic");
   endtask
 
+  // Every grant to the cache acknowledged, and nothing of the cache dropped at the home
+  task automatic check_port0(string when);
+    if (acks_seen != grants_seen)
+      fail($sformatf("%s: %0d read-own grants on region port 0 but %0d acknowledges", when,
+                     grants_seen, acks_seen));
+    u_home_apb.read_expect(REGION0_DROP_STALE, '1, '0, "DROP_STALE of region 0");
+    u_home_apb.read_expect(REGION0_DROP_ISOLATED, '1, '0, "DROP_ISOLATED of region 0");
+    u_home_apb.read_expect(REGION0_DROP_CREDIT, '1, '0, "DROP_CREDIT of region 0");
+    u_home_apb.read_expect(HOME_DROP_UNEXPECTED, '1, '0, "DROP_UNEXPECTED");
+  endtask
+
+  // Print the cache's counters; returns its writebacks and evicts
+  task automatic report_cache_counters(output logic [APB_DATA_W-1:0] victims);
+    logic [APB_DATA_W-1:0] counts[COUNTER_EVICTS+1];
+    for (int i = 0; i <= COUNTER_EVICTS; i++) cache_apb.read(counter_reg(i), counts[i]);
+    note($sformatf("cache counters: %0d hits, %0d misses, %0d recalls (%0d with data), %0d writebacks, %0d evicts",
+                   counts[0], counts[1], counts[2], counts[3], counts[COUNTER_WRITEBACKS],
+                   counts[COUNTER_EVICTS]));
+    victims = counts[COUNTER_WRITEBACKS] + counts[COUNTER_EVICTS];
+  endtask
+
   // Pull every line back from the cache and the host, then memory must equal the shadow
   task automatic flush_and_compare(line_list_t home0_lines, line_list_t other_lines);
     logic [APB_DATA_W-1:0] value;
@@ -328,7 +355,9 @@
       cache_apb.read(lines_valid_reg(h), value);
       if (value != 0) fail($sformatf("LINES_VALID%0d reads %0d after the flush, expected 0", h, value));
     end
-    note($sformatf("flush: %0d lines compared with memory", compared));
+    check_port0("flush");
+    note($sformatf("flush: %0d lines compared with memory, %0d grants to the cache acknowledged",
+                   compared, acks_seen));
   endtask
 
   function automatic line_list_t share_pool_home0(longint unsigned first_ctag);
@@ -366,12 +395,15 @@
   task automatic test_sys_share();
     line_list_t home0_lines;
     line_list_t other_lines;
+    logic [APB_DATA_W-1:0] victims;
     watchdog_limit = 200000;
     start(0.9);
     busy_neighbours();
     home0_lines = share_pool_home0(WINDOW0_CTAG);
     other_lines = share_pool_other();
     shared_traffic(home0_lines, other_lines, 4000, 30);
+    report_cache_counters(victims);
+    if (victims == 0) fail("the traffic made no victim in the cache");
     flush_and_compare(home0_lines, other_lines);
   endtask
 
@@ -513,6 +545,7 @@
     foreach (lines[i])
       for (int b = 0; b < BEATS; b++) acc_send(ACC_LOAD, lines[i], b, '0, '0);
     acc_drain("stores over poison");
+    check_port0("poisoned fills");
 
     // The home must log the memory errors and keep the region active
     u_home_apb.read(HOME_IRQ_STATUS, status);
