@@ -422,7 +422,7 @@ module cha_sys_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (host_req_valid && host_req_ready) begin
-        host_read_line[host_req.txn_id] = host_req.addr[ADDR_W-1:OFFSET_W];
+        host_read_line[host_req.txn_id]  = host_req.addr[ADDR_W-1:OFFSET_W];
         host_read_beats[host_req.txn_id] = '0;
       end
       if (host_dat_out_valid && host_dat_out_ready) check_host_beat(host_dat_out);
@@ -444,8 +444,13 @@ module cha_sys_tb;
     want = shadow_get(host_read_line[id]);
     host_reads_checked++;
     if (!line_matches(host_read_value[id], want))
-      fail($sformatf("host read line 0x%0h: %s", host_read_line[id],
-                     first_difference(host_read_value[id], want)));
+      fail($sformatf(
+           "host read line 0x%0h: %s",
+           host_read_line[id],
+           first_difference(
+               host_read_value[id], want
+           )
+           ));
   endfunction
 
   // Models and test control

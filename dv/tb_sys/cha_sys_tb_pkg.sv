@@ -16,7 +16,7 @@ package cha_sys_tb_pkg;
   typedef logic [LINE_WORDS-1:0] line_poison_t;
 
   typedef struct {
-    line_data_t data;
+    line_data_t   data;
     line_poison_t poison;
   } line_value_t;
 
@@ -118,10 +118,9 @@ package cha_sys_tb_pkg;
                                        logic [DATA_W-1:0] data);
     line_value_t value;
     value = shadow_get(line);
-    for (int b = 0; b < BE_W; b++)
-      if (byte_en[b]) value.data[DATA_W*beat+8*b+:8] = data[8*b+:8];
+    for (int b = 0; b < BE_W; b++) if (byte_en[b]) value.data[DATA_W*beat+8*b+:8] = data[8*b+:8];
     for (int w = 0; w < BEAT_WORDS; w++)
-      if (&byte_en[8*w+:8]) value.poison[BEAT_WORDS*beat+w] = 1'b0;
+    if (&byte_en[8*w+:8]) value.poison[BEAT_WORDS*beat+w] = 1'b0;
     shadow[line] = value;
   endfunction
 
@@ -131,24 +130,34 @@ package cha_sys_tb_pkg;
                                      logic [POISON_W-1:0] want_poison);
     if (poison !== want_poison) return 0;
     for (int w = 0; w < BEAT_WORDS; w++)
-      if (!poison[w] && data[64*w+:64] !== want_data[64*w+:64]) return 0;
+    if (!poison[w] && data[64*w+:64] !== want_data[64*w+:64]) return 0;
     return 1;
   endfunction
 
   function automatic bit line_matches(line_value_t seen, line_value_t want);
     for (int b = 0; b < BEATS; b++)
-      if (!words_match(seen.data[DATA_W*b+:DATA_W], seen.poison[BEAT_WORDS*b+:BEAT_WORDS],
-                       want.data[DATA_W*b+:DATA_W], want.poison[BEAT_WORDS*b+:BEAT_WORDS]))
-        return 0;
+    if (!words_match(
+            seen.data[DATA_W*b+:DATA_W],
+            seen.poison[BEAT_WORDS*b+:BEAT_WORDS],
+            want.data[DATA_W*b+:DATA_W],
+            want.poison[BEAT_WORDS*b+:BEAT_WORDS]
+        ))
+      return 0;
     return 1;
   endfunction
 
   function automatic string first_difference(line_value_t seen, line_value_t want);
     for (int w = 0; w < LINE_WORDS; w++)
-      if (seen.poison[w] !== want.poison[w]
+    if (seen.poison[w] !== want.poison[w]
           || (!seen.poison[w] && seen.data[64*w+:64] !== want.data[64*w+:64]))
-        return $sformatf("word %0d seen %016h poison %0b, expected %016h poison %0b", w,
-                         seen.data[64*w+:64], seen.poison[w], want.data[64*w+:64], want.poison[w]);
+      return $sformatf(
+          "word %0d seen %016h poison %0b, expected %016h poison %0b",
+          w,
+          seen.data[64*w+:64],
+          seen.poison[w],
+          want.data[64*w+:64],
+          want.poison[w]
+      );
     return "no difference";
   endfunction
 
@@ -192,7 +201,7 @@ package cha_sys_tb_pkg;
     int unsigned start;
     start = urange(0, RC_TAGS - 1);
     for (int unsigned i = 0; i < RC_TAGS; i++)
-      if (!acc_tag_busy[(start+i)%RC_TAGS]) return int'((start + i) % RC_TAGS);
+    if (!acc_tag_busy[(start+i)%RC_TAGS]) return int'((start + i) % RC_TAGS);
     return -1;
   endfunction
 
@@ -215,7 +224,7 @@ package cha_sys_tb_pkg;
     line_value_t value;
     value = shadow_get(op.line);
     if (op.opcode == ACC_LOAD) begin
-      op.expect_data = value.data[DATA_W*op.beat+:DATA_W];
+      op.expect_data   = value.data[DATA_W*op.beat+:DATA_W];
       op.expect_poison = value.poison[BEAT_WORDS*op.beat+:BEAT_WORDS];
     end else begin
       shadow_store(op.line, op.beat, op.byte_en, op.data);
@@ -238,16 +247,21 @@ package cha_sys_tb_pkg;
     acc_line_busy[op.line]--;
     if (home_of(op.line) != 0) rc_scoreboard.respond(rsp);
     if (rsp.opcode != op.opcode)
-      fail($sformatf("tag %0d line 0x%0h: response opcode %s for a %s", op.tag, op.line,
-                     rsp.opcode.name(), op.opcode.name()));
+      fail($sformatf(
+           "tag %0d line 0x%0h: response opcode %s for a %s",
+           op.tag,
+           op.line,
+           rsp.opcode.name(),
+           op.opcode.name()
+           ));
     if (rsp.error) begin
       fail($sformatf("tag %0d %s line 0x%0h: error response", op.tag, op.opcode.name(), op.line));
       return;
     end
     if (op.opcode == ACC_STORE) begin
       if (rsp.data != '0 || rsp.poison != '0)
-        fail($sformatf("tag %0d store line 0x%0h: response carries data or poison", op.tag,
-                       op.line));
+        fail($sformatf("tag %0d store line 0x%0h: response carries data or poison", op.tag, op.line
+             ));
       return;
     end
     acc_loads_checked++;
@@ -255,7 +269,14 @@ package cha_sys_tb_pkg;
     if (!words_match(rsp.data, rsp.poison, op.expect_data, op.expect_poison))
       fail($sformatf(
            "load tag %0d line 0x%0h beat %0d: seen %064h poison %04b, expected %064h poison %04b",
-           op.tag, op.line, op.beat, rsp.data, rsp.poison, op.expect_data, op.expect_poison));
+           op.tag,
+           op.line,
+           op.beat,
+           rsp.data,
+           rsp.poison,
+           op.expect_data,
+           op.expect_poison
+           ));
   endfunction
 
   // Host reads, checked against the shadow when both beats are in

@@ -54,6 +54,8 @@
              test_name, acc_accepted, acc_loads_checked, acc_poisoned_loads, host_reads_checked);
     $display("TEST %s: region port 0 saw %0d recalls, %0d answered with data", test_name,
              recalls_seen, recall_data_seen);
+    $display("TEST %s: homes 1 to 3: %0d loads and %0d recall or writeback data checked by their model",
+             test_name, rc_ref_model.loads_checked, rc_ref_model.owner_data_checked);
     if (cha_tb_pkg::error_count != 0)
       fail($sformatf("home testbench models: %0d errors, first: %s", cha_tb_pkg::error_count,
                      cha_tb_pkg::first_error));
