@@ -486,14 +486,17 @@ The testbench keeps one shadow memory, written from the two specifications, for
 every line either agent touches. A line starts with the memory model's value
 (the behavioural home's value for homes 1 to 3). An accelerator store enters the
 shadow when the cache takes it, and a load must return the shadow as it stood
-then, because requests to one line complete in the order the cache took them. A
-host store enters the shadow when the host writes its Exclusive or Modified
-copy, and every host grant is compared with the shadow. A line is never given to
-one agent while a request of the other is open on it, so every load and every
-grant has exactly one expected value. Loads and grants are compared word by
-word, with the data of a poisoned word ignored and every poison bit compared.
-The lines of homes 1 to 3 are also checked by the cache testbench's reference
-model, which its behavioural homes use for grant, recall and writeback data.
+then, because requests to one line complete in the order the cache took them.
+The host writes a line (a store into its Exclusive or Modified copy) only while
+no accelerator request is open on it, and the write enters the shadow at once,
+so every load has exactly one expected value. Host reads may overlap accelerator
+requests to their line. A host grant must equal the line's committed value when
+the home took the read (every store whose response has arrived), with any prefix
+of the stores that were open then or were taken while the read was open. Loads
+and grants are compared word by word, with the data of a poisoned word ignored
+and every poison bit compared. The lines of homes 1 to 3 are also checked by the
+cache testbench's reference model, which its behavioural homes use for grant,
+recall and writeback data.
 
 Each test ends with a flush. The host reads every line of home 0, which recalls
 it from the cache, and then writes back or evicts it, and after a quiet spell of
@@ -536,8 +539,9 @@ target, and the home's own figure comes from ``drain``.
 
 The system tests do not cover the following:
 
-* A host request and an accelerator request are never open on one line at
-  once, so the races between them on one line are not run here.
+* The host never writes a line, evicts it or writes it back while an
+  accelerator request is open on it, so only host reads race the accelerator
+  on one line.
 * Only home 0 is quiesced in the reload, because the behavioural homes have no
   quiesce. The cache holds none of their lines at that point.
 * The fabric clock runs at 0.5, 0.9 and 1.2 times the home clock and is never

@@ -418,20 +418,17 @@ module cha_sys_tb;
     end
   end
 
-  // Host reads: note the line of every read taken, and check its grant against the shadow
+  // Host reads: note the committed value when the home takes a read, check its grant at the end
   always @(posedge clk) begin
     if (rst_n) begin
-      if (host_req_valid && host_req_ready) begin
-        host_read_line[host_req.txn_id]  = host_req.addr[ADDR_W-1:OFFSET_W];
-        host_read_beats[host_req.txn_id] = '0;
-      end
+      if (host_req_valid && host_req_ready)
+        host_read_taken(host_req.txn_id, host_req.addr[ADDR_W-1:OFFSET_W]);
       if (host_dat_out_valid && host_dat_out_ready) check_host_beat(host_dat_out);
     end
   end
 
   function automatic void check_host_beat(cha_dat_t dat);
     int unsigned id;
-    line_value_t want;
     id = dat.txn_id;
     if (dat.error) begin
       fail($sformatf("host read line 0x%0h: error answer", host_read_line[id]));
@@ -440,17 +437,7 @@ module cha_sys_tb;
     host_read_value[id].data[DATA_W*dat.beat+:DATA_W] = dat.data;
     host_read_value[id].poison[BEAT_WORDS*dat.beat+:BEAT_WORDS] = dat.poison;
     host_read_beats[id][dat.beat] = 1'b1;
-    if (host_read_beats[id] != '1) return;
-    want = shadow_get(host_read_line[id]);
-    host_reads_checked++;
-    if (!line_matches(host_read_value[id], want))
-      fail($sformatf(
-           "host read line 0x%0h: %s",
-           host_read_line[id],
-           first_difference(
-               host_read_value[id], want
-           )
-           ));
+    if (host_read_beats[id] == '1) host_read_check(id);
   endfunction
 
   // Models and test control

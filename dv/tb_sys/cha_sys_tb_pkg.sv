@@ -114,14 +114,33 @@ package cha_sys_tb_pkg;
     return value;
   endfunction
 
-  function automatic void shadow_store(cha_line_t line, bit beat, logic [BE_W-1:0] byte_en,
-                                       logic [DATA_W-1:0] data);
-    line_value_t value;
-    value = shadow_get(line);
+  function automatic line_value_t apply_store(line_value_t value, bit beat,
+                                              logic [BE_W-1:0] byte_en, logic [DATA_W-1:0] data);
     for (int b = 0; b < BE_W; b++) if (byte_en[b]) value.data[DATA_W*beat+8*b+:8] = data[8*b+:8];
     for (int w = 0; w < BEAT_WORDS; w++)
     if (&byte_en[8*w+:8]) value.poison[BEAT_WORDS*beat+w] = 1'b0;
+    return value;
+  endfunction
+
+  function automatic void shadow_store(cha_line_t line, bit beat, logic [BE_W-1:0] byte_en,
+                                       logic [DATA_W-1:0] data);
+    shadow[line] = apply_store(shadow_get(line), beat, byte_en, data);
+  endfunction
+
+  // Committed value: the shadow less the accelerator stores that have no response yet. Another
+  // agent sees every committed store, and any prefix of the stores still open.
+  line_value_t committed[cha_line_t];
+  acc_op_t open_stores[cha_line_t][$];
+
+  function automatic line_value_t committed_get(cha_line_t line);
+    if (!committed.exists(line)) committed[line] = shadow_get(line);
+    return committed[line];
+  endfunction
+
+  // A new value from another agent, set while no accelerator request is open on the line
+  function automatic void set_value(cha_line_t line, line_value_t value);
     shadow[line] = value;
+    committed[line] = value;
   endfunction
 
   // Equal in every poison bit, and in the data of every word that is not poisoned
@@ -227,7 +246,11 @@ package cha_sys_tb_pkg;
       op.expect_data   = value.data[DATA_W*op.beat+:DATA_W];
       op.expect_poison = value.poison[BEAT_WORDS*op.beat+:BEAT_WORDS];
     end else begin
+      void'(committed_get(op.line));
       shadow_store(op.line, op.beat, op.byte_en, op.data);
+      open_stores[op.line].push_back(op);
+      foreach (host_read_open[id])
+      if (host_read_open[id] && host_read_line[id] == op.line) host_read_stores[id].push_back(op);
     end
     acc_outstanding[op.tag] = op;
     acc_accepted++;
@@ -243,6 +266,10 @@ package cha_sys_tb_pkg;
     end
     op = acc_outstanding[int'(rsp.tag)];
     acc_outstanding.delete(int'(rsp.tag));
+    if (op.opcode == ACC_STORE) begin
+      committed[op.line] = apply_store(committed_get(op.line), op.beat, op.byte_en, op.data);
+      if (open_stores[op.line].size() != 0) void'(open_stores[op.line].pop_front());
+    end
     acc_tag_busy[op.tag] = 0;
     acc_line_busy[op.line]--;
     if (home_of(op.line) != 0) rc_scoreboard.respond(rsp);
@@ -279,10 +306,52 @@ package cha_sys_tb_pkg;
            ));
   endfunction
 
-  // Host reads, checked against the shadow when both beats are in
+  // Host reads: the grant must be the committed value when the home took the read, with a
+  // prefix of the accelerator stores open then or taken while the read was open
   cha_line_t host_read_line[NUM_TXN_IDS];
+  bit host_read_open[NUM_TXN_IDS];
+  line_value_t host_read_base[NUM_TXN_IDS];
+  acc_op_t host_read_stores[NUM_TXN_IDS][$];
   line_value_t host_read_value[NUM_TXN_IDS];
   logic [BEATS-1:0] host_read_beats[NUM_TXN_IDS];
   longint unsigned host_reads_checked;
+  longint unsigned host_reads_with_stores;
+
+  function automatic void host_read_taken(int unsigned id, cha_line_t line);
+    host_read_line[id]   = line;
+    host_read_open[id]   = 1;
+    host_read_base[id]   = committed_get(line);
+    host_read_stores[id] = open_stores.exists(line) ? open_stores[line] : {};
+    host_read_beats[id]  = '0;
+  endfunction
+
+  function automatic void host_read_check(int unsigned id);
+    line_value_t value;
+    bit matched;
+    host_read_open[id] = 0;
+    host_reads_checked++;
+    if (host_read_stores[id].size() != 0) host_reads_with_stores++;
+    value   = host_read_base[id];
+    matched = line_matches(host_read_value[id], value);
+    foreach (host_read_stores[id][i]) begin
+      if (matched) break;
+      value = apply_store(
+          value,
+          host_read_stores[id][i].beat,
+          host_read_stores[id][i].byte_en,
+          host_read_stores[id][i].data
+      );
+      matched = line_matches(host_read_value[id], value);
+    end
+    if (!matched)
+      fail($sformatf(
+           "host read line 0x%0h: %s, %0d accelerator stores open",
+           host_read_line[id],
+           first_difference(
+               host_read_value[id], host_read_base[id]
+           ),
+           host_read_stores[id].size()
+           ));
+  endfunction
 
 endpackage

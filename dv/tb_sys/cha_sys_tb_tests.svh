@@ -50,8 +50,9 @@
   endfunction
 
   task automatic report_verdict();
-    $display("TEST %s: %0d accelerator requests, %0d loads checked (%0d poisoned), %0d host reads checked",
-             test_name, acc_accepted, acc_loads_checked, acc_poisoned_loads, host_reads_checked);
+    $display("TEST %s: %0d accelerator requests, %0d loads checked (%0d poisoned), %0d host reads checked (%0d with accelerator stores open)",
+             test_name, acc_accepted, acc_loads_checked, acc_poisoned_loads, host_reads_checked,
+             host_reads_with_stores);
     $display("TEST %s: region port 0 saw %0d recalls, %0d answered with data", test_name,
              recalls_seen, recall_data_seen);
     $display("TEST %s: homes 1 to 3: %0d loads and %0d recall or writeback data checked by their model",
@@ -226,9 +227,11 @@
 
   // A host store enters the shadow at once, since the host then holds the line alone
   function automatic void host_store(cha_line_t line);
+    line_value_t value;
     if (!cha_tb_pkg::host.store(line)) return;
-    shadow[line].data = cha_tb_pkg::host.lines[line].data;
-    shadow[line].poison = cha_tb_pkg::host.lines[line].poison;
+    value.data = cha_tb_pkg::host.lines[line].data;
+    value.poison = cha_tb_pkg::host.lines[line].poison;
+    set_value(line, value);
   endfunction
 
   function automatic void host_issue(cha_opcode_e opcode, cha_line_t line);
@@ -260,32 +263,35 @@
     endcase
   endfunction
 
-  // Shared traffic: the accelerator on every pool line, the host on home 0's lines. A line is
-  // never given to one agent while a request of the other is open on it, so each load and each
-  // host read has exactly one expected value.
+  // Shared traffic: the accelerator on every pool line, the host on home 0's lines. The host
+  // writes a line only while no accelerator request is open on it, so every load has one expected
+  // value. Host reads may meet open accelerator stores on their line.
   task automatic shared_traffic(line_list_t home0_lines, line_list_t other_lines,
                                 int unsigned acc_requests, int unsigned host_pct);
     longint unsigned sent;
     cha_line_t line;
     sent = 0;
-    note($sformatf("shared traffic: %0d accelerator requests on %0d lines of home 0 and %0d of homes 1 to 3",
-                   acc_requests, home0_lines.size(), other_lines.size()));
+    note($sformatf(
+         "shared traffic: %0d accelerator requests on %0d lines of home 0 and %0d of homes 1 to 3",
+         acc_requests, home0_lines.size(), other_lines.size()));
     while (sent < acc_requests) begin
       if (acc_in_flight() < 48 && chance(70)) begin
         if (other_lines.size() != 0 && chance(15))
           line = other_lines[urange(0, other_lines.size() - 1)];
         else line = home0_lines[urange(0, home0_lines.size() - 1)];
-        if (home_of(line) != 0 || !cha_tb_pkg::host.busy(line)) begin
-          void'(shadow_get(line));
-          acc_random(line);
-          sent++;
-          if (sent % 1000 == 0) note($sformatf("%0d accelerator requests sent", sent));
-        end
+        void'(shadow_get(line));
+        acc_random(line);
+        sent++;
+        if (sent % 1000 == 0) note($sformatf("%0d accelerator requests sent", sent));
       end
       if (cha_tb_pkg::host.outstanding < 12 && cha_tb_pkg::host.req_q.size() < 2
           && chance(host_pct)) begin
         line = home0_lines[urange(0, home0_lines.size() - 1)];
-        if (!acc_busy(line) && !cha_tb_pkg::host.busy(line)) host_random(line);
+        if (!cha_tb_pkg::host.busy(line)) begin
+          if (!acc_busy(line)) host_random(line);
+          else if (cha_tb_pkg::host.state_of(line) inside {cha_tb_pkg::HOST_I, cha_tb_pkg::HOST_S})
+            host_issue(chance(50) ? OP_READ_SHARED : OP_READ_UNIQUE, line);
+        end
       end
       tick();
     end
@@ -526,10 +532,10 @@
     u_memory.inject_rresp[rresp_line] = 1;
     value = shadow_get(rpoison_line);
     value.poison |= words;
-    shadow[rpoison_line] = value;
+    set_value(rpoison_line, value);
     value = shadow_get(rresp_line);
     value.poison = '1;
-    shadow[rresp_line] = value;
+    set_value(rresp_line, value);
     void'(shadow_get(clean_line));
     note("poison: loads of a line read with RPOISON and of one read with an RRESP error");
     foreach (lines[i])
