@@ -522,7 +522,7 @@ Run one test with ``make sys-sim TEST=sys_share SEED=1``, and the list with
      - Fabric at 0.9 of the home clock, backpressure and answer delays at the host and memory. 48 lines of home 0 (12 in each of four cache sets, so fills make victims) and 12 lines of homes 1 to 3. 4,000 accelerator loads and full, partial and empty stores, with random host reads, upgrades, stores, writebacks and evicts on the lines of home 0. Fails if the cache counts no writeback or evict
      - listed
    * - ``sys_quiesce_full``
-     - Fabric at 1.2. Every line of the cache's home-0 quarter (64 sets by 8 ways, 512 lines) is made dirty, and ``LINES_VALID0`` must read 512. The reload sequence of the Region Cache Specification follows: port disabled, region 0 quiesced at the home, fabric reset, a second window, enable with epoch 2 (read in ``HOME_STATUS``), port enabled. The drain must end with 512 recalls answered with data, region 0 isolated and not failed, ``LINES_VALID0`` 0, ``RECALL_DATA`` 512 and memory equal to the shadow. Then 1,500 checked requests on 64 old lines and 32 lines of the new window, with host traffic, and the flush
+     - Fabric at 1.2. Every line of the cache's home-0 quarter (64 sets by 8 ways, 512 lines) is made dirty, and ``LINES_VALID0`` must read 512. The reload sequence of the Region Cache Specification follows: port disabled, fabric clock stopped, region 0 quiesced at the home, fabric reset with its clock stopped and released on the restarted clock, a second window, enable with epoch 2 (read in ``HOME_STATUS``), port enabled. The drain must end with 512 recalls answered with data, region 0 isolated and not failed, ``LINES_VALID0`` 0, ``RECALL_DATA`` 512 and memory equal to the shadow. Then 1,500 checked requests on 64 old lines and 32 lines of the new window, with host traffic, and the flush
      - listed
    * - ``sys_poison``
      - Fabric at 0.5. RPOISON on three words of one line and an RRESP error on another, both on the accelerator's fetch. Loads must return exactly that poison with no error response, full-word stores must clear it and partial stores keep it, every grant must be acknowledged, ``ERROR_ANSWERS`` must read 0, and the home must show the memory error, log it and keep region 0 active with no failed bit. The host then reads both lines through recalls and gets their poison, 500 more requests run, and the flush compares memory's poison per word
@@ -544,8 +544,8 @@ The system tests do not cover the following:
   on one line.
 * Only home 0 is quiesced in the reload, because the behavioural homes have no
   quiesce. The cache holds none of their lines at that point.
-* The fabric clock runs at 0.5, 0.9 and 1.2 times the home clock and is never
-  stopped, and no reset falls in mid-traffic.
+* The fabric clock runs at 0.5, 0.9 and 1.2 times the home clock, stopped only
+  in the drain of ``sys_quiesce_full``, and no reset falls in mid-traffic.
 * The tests run in the simulator only and add no coverage data.
 
 Formal properties

@@ -17,6 +17,7 @@ module cha_sys_tb;
   logic fab_rst_n;
   real fab_ratio = 0.9;
   real fab_phase = 0.0;
+  bit fab_clk_run = 1;
   longint unsigned watchdog_limit = 400000;
 
   // Host port
@@ -388,12 +389,15 @@ module cha_sys_tb;
     cha_rc_tb_pkg::cycle++;
   end
 
-  // Fabric clock at the test's ratio with a seeded phase
+  // Fabric clock at the test's ratio with a seeded phase; a test may stop it
   initial begin
     fab_clk = 1'b0;
     #0.02;
     #(fab_phase + 0.1);
-    forever #(CLK_PERIOD_NS / (2.0 * fab_ratio)) fab_clk = ~fab_clk;
+    forever begin
+      #(CLK_PERIOD_NS / (2.0 * fab_ratio));
+      if (fab_clk_run) fab_clk = ~fab_clk;
+    end
   end
 
   // Port 0 events: recalls, answers with data and credit pulses

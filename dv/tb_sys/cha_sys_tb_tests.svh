@@ -455,6 +455,11 @@
 
     u_home_apb.write(HOME_IRQ_STATUS, '1);
     u_home_apb.write(HOME_IRQ_ENABLE, IRQ_QUIESCE_DONE0);
+
+    // Stop the fabric clock for the drain, since the cache must answer recalls from the core
+    @(negedge fab_clk);
+    fab_clk_run = 0;
+    note("reload: fabric clock stopped");
     recalls_before = recalls_seen;
     data_before = recall_data_seen;
     u_home_apb.write(REGION0_CMD, CMD_QUIESCE);
@@ -488,11 +493,13 @@
                        first_difference(seen, shadow_get(quarter[i]))));
     end
 
-    @(negedge fab_clk);
+    // Reset the fabric while its clock is stopped, then release it on the restarted clock
     fab_rst_n = 1'b0;
+    tick(4);
+    fab_clk_run = 1;
     repeat (8) @(posedge fab_clk);
     fab_rst_n <= 1'b1;
-    note("reload: fabric reset done");
+    note("reload: fabric reset done, clock running");
 
     set_home_window(1, WINDOW1_BASE, WINDOW1_LIMIT);
     u_home_apb.write(REGION0_WIN_ENABLE, 32'h3);
