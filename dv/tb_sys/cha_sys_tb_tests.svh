@@ -450,8 +450,9 @@
     do begin
       cache_apb.read(RC_REG_FAB_STATUS, value);
       waited++;
-    end while ((value & FAB_STATUS_REQS) != 0 && waited < 100);
-    if ((value & FAB_STATUS_REQS) != 0) fail("FAB_STATUS.REQS does not reach 0 after the port is disabled");
+    end while ((value & (FAB_STATUS_REQS | FAB_STATUS_PORT_READY)) != 0 && waited < 100);
+    if ((value & (FAB_STATUS_REQS | FAB_STATUS_PORT_READY)) != 0)
+      fail($sformatf("FAB_STATUS 0x%08h: port still ready or requests left after the disable", value));
 
     u_home_apb.write(HOME_IRQ_STATUS, '1);
     u_home_apb.write(HOME_IRQ_ENABLE, IRQ_QUIESCE_DONE0);
