@@ -458,7 +458,8 @@ module cha_rc_home_port
   assign tbl_rsp_o = tbl_rsp_q;
 
   // Inbound data toward the miss table
-  // Data beats for a writeback transaction are never sent by a home and are dropped.
+  // Data beats for a writeback transaction are never sent by a home and are dropped. An abort
+  // empties the FIFO, because its beats belong to entries the abort ends.
   logic dat_push_ready;
   logic dat_for_wb;
   logic dat_unexpected;
@@ -476,7 +477,7 @@ module cha_rc_home_port
   ) u_dat_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush_i     (1'b0),
+      .flush_i     (abort_o),
       .push_valid_i(dat_in_valid_i && port_open && !dat_for_wb),
       .push_ready_o(dat_push_ready),
       .push_data_i (dat_in_i),
