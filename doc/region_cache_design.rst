@@ -632,7 +632,7 @@ only, and the port then:
 
 * zeroes the credit count, so no request is decided in that cycle;
 * withdraws a registered request that has not yet left;
-* empties the recall queue and the answer buffer;
+* empties the recall queue, the answer buffer and the inbound data FIFO;
 * takes no acknowledge and no writeback data in that cycle;
 * logs ``RC_ERR_ABORT`` if the home had a miss or writeback entry in that cycle.
 
