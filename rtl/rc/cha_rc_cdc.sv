@@ -245,11 +245,13 @@ module cha_rc_cdc
     end
   end
 
-  assign acc_req_ready_o = fab_open && fab_enable && req_push_ready;
+  // Gate the port with the reset level itself, so that it is closed through the whole reset even
+  // where a flop behind it has not yet seen a clock edge
+  assign acc_req_ready_o = fab_port_rst_n && fab_open && fab_enable && req_push_ready;
 
   // Drop responses that reach the fabric side before the port opens
   // They can only be the old fabric's, because no request enters before the port opens.
-  assign acc_rsp_valid_o = rsp_pop_valid && fab_open;
+  assign acc_rsp_valid_o = fab_port_rst_n && rsp_pop_valid && fab_open;
   assign rsp_pop_ready   = !fab_open || acc_rsp_ready_i;
 
   // Status
