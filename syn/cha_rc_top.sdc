@@ -15,12 +15,15 @@ set all_clocks [get_clocks {clk clk_ports fab_clk fab_clk_ports}]
 set_clock_uncertainty -setup 100 $all_clocks
 set_clock_uncertainty -hold 20 $all_clocks
 
-# Crossing: the two clocks are asynchronous. Gray pointers and synchronizer inputs
-# must arrive within one period of the faster clock, so that a pointer is never
-# seen with two bits in flight; the FIFO data is held stable for longer than that.
-set_clock_groups -asynchronous -group {clk clk_ports} -group {fab_clk fab_clk_ports}
-set_max_delay $fabric_period -from [get_clocks clk] -to [get_clocks fab_clk]
-set_max_delay $fabric_period -from [get_clocks fab_clk] -to [get_clocks clk]
+# Crossing: the two clocks are asynchronous, so a path between them has no edge
+# relation. Gray pointers and synchronizer inputs must still arrive within one
+# period of the faster clock, so that a pointer is never seen with two bits in
+# flight; the FIFO data is held stable for longer than that. Hold between the
+# clocks is not timed, because the synchronizers take any arrival.
+set_max_delay $fabric_period -from [get_clocks {clk clk_ports}] -to [get_clocks {fab_clk fab_clk_ports}]
+set_max_delay $fabric_period -from [get_clocks {fab_clk fab_clk_ports}] -to [get_clocks {clk clk_ports}]
+set_false_path -hold -from [get_clocks {clk clk_ports}] -to [get_clocks {fab_clk fab_clk_ports}]
+set_false_path -hold -from [get_clocks {fab_clk fab_clk_ports}] -to [get_clocks {clk clk_ports}]
 
 # Home clock ports: the homes and the register bus
 set home_inputs [delete_from_list [all_inputs] [get_ports {clk fab_clk fab_rst_n acc_*}]]
