@@ -110,9 +110,13 @@ rc-vl-build: rc-filelists
 	  || { tail -20 build.log; exit 1; }
 
 # The region cache list in the simulator, then in Verilator
-rc-test: rc-filelists
+rc-test: rc-filelists sys-filelists
+	@echo "test: region cache register map of the specification, sw/cha_rc_regs.h and the RTL"
+	@python3 $(REPO)/dv/unit/rc_regs/check_rc_register_map.py $(REPO)
 	@echo "test: region cache, simulator $(SIMULATOR)"
-	@TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
+	@TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_units.list $(REPO)/dv/tests/rc_tests.list
+	@echo "test: region cache on the home agent, simulator $(SIMULATOR)"
+	@TB=sys bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/sys_tests.list
 	@$(MAKE) -s rc-vl-build
 	@echo "test: region cache, Verilator"
 	@TB=rc SIM_BINARY=$(RC_VL_BINARY) bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
