@@ -370,29 +370,54 @@
   endtask
 
   // An error answer to a read-own that is still waiting for room at the region's port when the
-  // region fails must end without touching the line, so the scrub can finish
+  // region fails must end without touching the line. The erroneous address differs from a line
+  // the region owns dirty only in its instance bits, so that a lookup made for the error entry
+  // would land on that line. An entry that never ends holds a tracker for good, which shows as
+  // one read fewer in flight once the host fills the request limit.
   task automatic test_fail_with_error_queued();
     cha_line_t lines[$];
+    cha_line_t owned;
     logic [ADDR_W-1:0] wrong;
     longint unsigned failed_at;
     int unsigned waited;
+    int unsigned first_event;
+    longint unsigned drain_cycles;
     bit seen;
     start();
     quiet_knobs();
     enable_region(1);
+    owned = fresh_line();
     for (int i = 0; i < REGION_CREDITS - 1; i++) lines.push_back(fresh_line());
-    wrong = addr_of(fresh_line()) ^ (ADDR_W'(1) << OFFSET_W);
+    wrong = addr_of(owned) ^ (ADDR_W'(1) << OFFSET_W);
     u_apb.write(12'h010, 32'd300);
     u_apb.write(12'h024, 32'h1 << 5);
+
+    note("region 1 owns a line and dirties it");
+    region_do(1, OP_READ_OWN, owned);
+    wait_region_state(1, owned, OWN_CLEAN);
+    void'(region[1].store(owned));
 
     note("region 1 holds its data ready low and fills its response queues with read-owns");
     region[1].dat_ready_pct = 0;
     foreach (lines[i]) region_do(1, OP_READ_OWN, lines[i]);
     tick(200);
 
-    note("a read-own with wrong instance bits gets an error answer that waits behind them");
+    note($sformatf(
+         "a read-own of 0x%0h, the owned line under other instance bits, gets an error answer that waits behind them",
+         wrong));
+    first_event = ref_model.error_events.size();
     region[1].issue_raw(OP_READ_OWN, wrong);
+    waited = 0;
+    while (ref_model.error_events.size() == first_event && waited < 100 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    if (ref_model.error_events.size() == first_event ||
+        ref_model.error_events[first_event].code != ERR_INSTANCE)
+      fail("case not reached: the read-own with wrong instance bits was not logged as ERR_INSTANCE");
     tick(50);
+    if (!region_dat_out_valid[1] || region_dat_out[1].error)
+      fail("case not reached: region 1's port does not hold read-own data ahead of the error answer");
 
     note("the data timeout fails region 1");
     watch_failure(1, 5000, failed_at);
@@ -404,6 +429,31 @@
     note("the scrub of region 1 finishes, so no tracker entry is left waiting on it");
     wait_irq(32'h1 << 9, 40000, "the scrub of region 1", seen);
 
+    note("the host reads the owned line: lost at the failure, so every word poisoned");
+    host_do(OP_READ_SHARED, owned);
+    wait_idle("host read of the lost line");
+    if (!host.last_grant_poison.exists(owned) || host.last_grant_poison[owned] != '1)
+      fail($sformatf(
+           "host read of line 0x%0h, owned dirty by region 1 at its failure, came back with poison %b",
+           owned,
+           host.last_grant_poison.exists(owned) ? host.last_grant_poison[owned] : '0
+           ));
+    expect_memory_poison(owned, '1, "line owned dirty by the failed region");
+
+    note($sformatf("the host reads %0d fresh lines against a 600-cycle memory", REQUEST_LIMIT));
+    u_memory.read_latency = 600;
+    u_memory.max_reads_in_flight = 0;
+    for (int i = 0; i < REQUEST_LIMIT; i++) host_do(OP_READ_SHARED, fresh_line());
+    wait_idle("the host reads", 20000);
+    u_memory.read_latency = 60;
+    note($sformatf("at most %0d reads in flight", u_memory.max_reads_in_flight));
+    if (u_memory.max_reads_in_flight < ((REQUEST_LIMIT < MEM_READS) ? REQUEST_LIMIT : MEM_READS))
+      fail($sformatf(
+           "only %0d of %0d host reads were in flight at once after the failure",
+           u_memory.max_reads_in_flight,
+           REQUEST_LIMIT
+           ));
+
     note("region 1 is enabled again and reads one of its lost lines");
     enable_region(1);
     region_do(1, OP_READ_OWN, lines[0]);
@@ -413,5 +463,14 @@
       waited++;
     end
     if (!region[1].idle()) fail("region 1's read-own after the re-enable was not answered");
+
+    // A tracker entry left over from the failure would still count as a request of region 1
+    note("region 1 gives its line back and is quiesced: no request of it may be left in the home");
+    void'(region[1].flush());
+    wait_idle("region 1's evict");
+    quiesce_and_time(1, drain_cycles);
+    note($sformatf("region 1 isolated %0d cycles after the quiesce command", drain_cycles));
+    if (drain_cycles > 6000)
+      fail($sformatf("region 1 took %0d cycles to drain, limit 6,000", drain_cycles));
     flush_and_compare();
   endtask
