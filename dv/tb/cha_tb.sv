@@ -733,6 +733,7 @@ module cha_tb;
   `include "cha_tb_tests_credits.svh"
   `include "cha_tb_tests_failure.svh"
   `include "cha_tb_tests_victims.svh"
+  `include "cha_tb_tests_gaps.svh"
   `include "cha_tb_cases.svh"
   `include "cha_tb_tests_coverage.svh"
 
@@ -805,6 +806,8 @@ module cha_tb;
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
       "error_answers": test_error_answers();
+      "credit_drop_refill_owed": test_credit_drop_refill_owed();
+      "credit_count_failed": test_credit_count_failed();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

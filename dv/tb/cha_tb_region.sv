@@ -79,7 +79,8 @@ module cha_tb_region
       if (epoch_i != epoch_q) region[REGION].credits = 0;
       epoch_q <= epoch_i;
       if (credit_i) begin
-        region[REGION].credits++;
+        if (region[REGION].credit_debt != 0) region[REGION].credit_debt--;
+        else region[REGION].credits++;
         region[REGION].credit_pulses++;
       end
       if (region[REGION].credits > REGION_CREDITS)

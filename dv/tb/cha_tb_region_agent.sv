@@ -21,6 +21,8 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
   bit vanish;
   // Requests it may send without holding a credit, which the home then drops
   int unsigned credit_fault;
+  // Pulses that pay for requests the home took without a credit, before any adds to credits
+  int unsigned credit_debt;
 
   // Set while the region is failed: what it still sends is dropped by the home, so its
   // requests end as soon as they leave
@@ -53,6 +55,7 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
     forced_q.delete();
     credits = 0;
     credit_fault = 0;
+    credit_debt = 0;
     last_snoop_trk.delete();
     last_grant_trk.delete();
   endfunction

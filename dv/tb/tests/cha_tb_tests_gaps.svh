@@ -1,0 +1,226 @@
+// Credit, failure and victim corner tests
+
+  // Close AR and present host read misses until the host port stays closed, so that requests
+  // hold REQUEST_LIMIT trackers, the arbiter takes no request and region requests stay in
+  // their FIFOs
+  task automatic fill_request_limit(string what);
+    localparam int unsigned CLOSED_CYCLES = 50;
+    longint unsigned accepted_before;
+    int unsigned closed;
+    int unsigned waited;
+    u_memory.ar_ready_pct = 0;
+    accepted_before = host_accepts;
+    for (int i = 0; i < REQUEST_LIMIT + 4; i++) host_do(OP_READ_SHARED, fresh_line());
+    closed = 0;
+    waited = 0;
+    while (closed < CLOSED_CYCLES && waited < 2000 && error_count == 0) begin
+      tick();
+      waited++;
+      closed = (host_req_valid && !host_req_ready) ? closed + 1 : 0;
+    end
+    if (closed < CLOSED_CYCLES)
+      fail($sformatf("%s: the host port did not close with reads held on AR", what));
+    note($sformatf("%s: %0d host reads taken, the host port closed for %0d cycles", what,
+                   host_accepts - accepted_before, closed));
+  endtask
+
+  // Switch the checks that assume region 0 keeps to its own credits, for a test that breaks
+  // the rule on purpose. The response bound is among them because it counts every region
+  // request with the current epoch as taken, so a dropped one would age its line until the
+  // region leaves the active and quiescing states.
+  function automatic void region_rule_checks(bit on);
+    if (on) begin
+      $asserton(0, u_dut.u_cha_top_checker.g_region[0].a_env_credit);
+      $asserton(0, u_dut.u_cha_top_checker.g_region[0].a_credit_limit);
+      $asserton(0, u_dut.u_ingress.u_cha_ingress_checker.g_region[0].a_credit_bound);
+      $asserton(0, u_dut.u_cha_proof_checker.a_response_bound);
+    end else begin
+      $assertoff(0, u_dut.u_cha_top_checker.g_region[0].a_env_credit);
+      $assertoff(0, u_dut.u_cha_top_checker.g_region[0].a_credit_limit);
+      $assertoff(0, u_dut.u_ingress.u_cha_ingress_checker.g_region[0].a_credit_bound);
+      $assertoff(0, u_dut.u_cha_proof_checker.a_response_bound);
+    end
+    note($sformatf("checks of region 0's own credit count %s", on ? "on" : "off"));
+  endfunction
+
+  // Drops while pulses of an enable are still owed. Software quiesces region 0 right after
+  // enabling it, so most of the enable's pulses are never sent, and the region spends the
+  // count that the home loaded at the enable without waiting for them. Only REGION_CREDITS
+  // of its requests may enter the FIFO, and the count stays at 0 once it is isolated. The
+  // region breaks its credit rule here, so the checks of its own count are off until the
+  // next enable zeroes it.
+  task automatic test_credit_drop_refill_owed();
+    localparam int unsigned SENT = REGION_CREDITS + OVERRUN;
+    logic [EPOCH_W-1:0] old_epoch;
+    longint unsigned epoch_at;
+    longint unsigned quiesced_at;
+    longint unsigned drops_before;
+    longint unsigned pulses_before;
+    longint unsigned drop_cycles[$];
+    longint unsigned drops_seen;
+    int unsigned pulses_sent;
+    int unsigned first_event;
+    logic [APB_DATA_W-1:0] state;
+    bit seen;
+    start();
+    quiet_knobs();
+    first_event = ref_model.error_events.size();
+
+    note($sformatf("region 0 is enabled and quiesced at once, and sends %0d read-owns from the first cycle of its epoch",
+                   SENT));
+    for (int i = 0; i < SENT; i++) region_do(0, OP_READ_OWN, fresh_line());
+    region_rule_checks(0);
+    drops_before  = ref_model.drop_credit[0];
+    pulses_before = region[0].credit_pulses;
+    old_epoch = region_epoch[0];
+    epoch_at = 0;
+    quiesced_at = 0;
+    fork
+      begin
+        enable_region_during_clear(0);
+        u_apb.write(u_apb.region_reg(0, 12'h004), 32'h1);
+        quiesced_at = cycle;
+      end
+      begin
+        while (region_epoch[0] == old_epoch && error_count == 0) @(negedge clk);
+        epoch_at = cycle;
+        region[0].credit_fault = SENT;
+        drops_seen = drops_before;
+        for (int i = 0; i < SENT + 20 && error_count == 0; i++) begin
+          @(negedge clk);
+          if (ref_model.drop_credit[0] != drops_seen) begin
+            drop_cycles.push_back(cycle);
+            drops_seen = ref_model.drop_credit[0];
+          end
+        end
+      end
+    join
+    region[0].credit_fault = 0;
+    pulses_sent = int'(region[0].credit_pulses - pulses_before);
+    note($sformatf(
+         "%0d of %0d enable pulses sent before the quiesce in cycle %0d of the epoch; drops in cycles %0d to %0d",
+         pulses_sent,
+         REGION_CREDITS,
+         quiesced_at - epoch_at,
+         drop_cycles.size() ? drop_cycles[0] - epoch_at : 0,
+         drop_cycles.size() ? drop_cycles[$] - epoch_at : 0
+         ));
+    measure("drops_with_pulses_owed", real'(ref_model.drop_credit[0] - drops_before), "requests",
+            $sformatf("exactly %0d", OVERRUN));
+    measure("enable_pulses_owed_at_drops", real'(REGION_CREDITS - pulses_sent), "pulses",
+            "above 0, cover point");
+    if (ref_model.drop_credit[0] - drops_before != OVERRUN)
+      fail($sformatf(
+           "the credit model dropped %0d of %0d requests sent at the enable, expected %0d (testbench)",
+           ref_model.drop_credit[0] - drops_before, SENT, OVERRUN));
+    if (pulses_sent >= REGION_CREDITS)
+      fail("case not reached: every enable pulse was sent before the quiesce");
+    u_apb.read(u_apb.region_reg(0, RG_STATE), state);
+    if (state[1:0] != REGION_QUIESCING && state[1:0] != REGION_ISOLATED)
+      fail($sformatf("r0.STATE 0x%0h after the quiesce command", state));
+
+    note("the quiesce completes; the owed pulses are never sent and the count stays 0");
+    wait_irq(32'h1, 20000, "the quiesce of region 0", seen);
+    u_monitor.set_region_active(0, 0);
+    wait_idle("region 0's requests");
+    tick(30);
+    if (region[0].credit_pulses - pulses_before != pulses_sent)
+      fail($sformatf("%0d pulses reached region 0 after its quiesce command",
+                     region[0].credit_pulses - pulses_before - pulses_sent));
+    if (region[0].held_lines() != 0)
+      fail($sformatf("region 0 isolated while it holds %0d lines", region[0].held_lines()));
+    expect_credit_registers(0, 0, "isolated after the drops");
+    check_log("drops with enable pulses owed", first_event, 0, 1);
+
+    note("region 0 is enabled again and runs within its credits");
+    enable_region(0);
+    region_rule_checks(1);
+    tick(20);
+    expect_credit_registers(0, REGION_CREDITS, "after the enable");
+    for (int i = 0; i < 2 * REGION_CREDITS; i++) region_do(0, OP_READ_OWN, fresh_line());
+    wait_idle("region 0 within its credits");
+    tick(30);
+    expect_credit_registers(0, REGION_CREDITS, "after traffic");
+    flush_and_compare();
+  endtask
+
+  // The home's count of a failed region is 0 in every cycle it is failed, also with requests
+  // in its FIFO, and it is loaded full again at the enable after the scrub
+  task automatic test_credit_count_failed();
+    localparam logic [APB_DATA_W-1:0] IRQ_FAILED = 32'h1 << 4;
+    localparam logic [APB_DATA_W-1:0] IRQ_SCRUBBED = 32'h1 << 8;
+    localparam int unsigned QUEUED = 3;
+    cha_line_t owned;
+    cha_line_t queued[$];
+    longint unsigned failed_at;
+    longint unsigned pulses_before;
+    logic [APB_DATA_W-1:0] count;
+    int unsigned reads;
+    start();
+    quiet_knobs();
+    enable_region(0);
+    u_apb.write(12'h010, 32'd400);
+    owned = fresh_line();
+
+    note("region 0 owns a line and stops answering; the host reads it");
+    region_do(0, OP_READ_OWN, owned);
+    wait_region_state(0, owned, OWN_CLEAN);
+    void'(region[0].store(owned));
+    region[0].hang = 1;
+    ref_model.set_hung(0, 1);
+    host_do(OP_READ_UNIQUE, owned);
+    while (!region_snp_valid[0] && error_count == 0) tick();
+
+    note($sformatf("the trackers fill, and region 0 puts %0d requests into its FIFO", QUEUED));
+    fill_request_limit("before the failure");
+    for (int i = 0; i < QUEUED; i++) begin
+      queued.push_back(fresh_line());
+      region_do(0, OP_READ_OWN, queued[i]);
+    end
+    tick(20);
+    u_apb.read_expect(u_apb.region_reg(0, RG_CREDIT_COUNT), '1, 32'(REGION_CREDITS - QUEUED),
+                      "r0.CREDIT_COUNT with requests in the FIFO");
+    u_apb.write(12'h024, IRQ_FAILED);
+    watch_failure(0, 2000, failed_at);
+    region[0].fail_region();
+
+    note("region 0 failed with requests in its FIFO: its count reads 0");
+    u_apb.read_expect(u_apb.region_reg(0, RG_CREDIT_COUNT), '1, 32'(0),
+                      "r0.CREDIT_COUNT at the failure");
+    pulses_before = region[0].credit_pulses;
+    u_memory.ar_ready_pct = 100;
+    reads = 1;
+    for (int i = 0; i < 40 && error_count == 0; i++) begin
+      tick(25);
+      u_apb.read(u_apb.region_reg(0, RG_CREDIT_COUNT), count);
+      reads++;
+      if (count != 0) fail($sformatf("r0.CREDIT_COUNT reads %0d while region 0 is failed", count));
+    end
+    wait_idle("the held reads after the failure");
+    u_apb.write(12'h024, IRQ_SCRUBBED);
+    tick(3);
+    while (irq !== 1'b1 && error_count == 0 && cycle - failed_at < 40000) tick();
+    if (irq !== 1'b1) fail("the scrub of region 0 never finished");
+    u_apb.read_expect(u_apb.region_reg(0, RG_CREDIT_COUNT), '1, 32'(0),
+                      "r0.CREDIT_COUNT after the scrub");
+    reads++;
+    if (region[0].credit_pulses != pulses_before)
+      fail($sformatf("%0d credit pulses reached region 0 while it was failed",
+                     region[0].credit_pulses - pulses_before));
+    note($sformatf("r0.CREDIT_COUNT read %0d times while failed, no pulse sent", reads));
+    u_apb.write(12'h020, IRQ_FAILED | IRQ_SCRUBBED);
+    u_apb.write(12'h024, 32'h0);
+
+    note("region 0 is enabled again after its scrub and gets exactly its credits");
+    region[0].hang = 0;
+    region[0].reset();
+    ref_model.set_hung(0, 0);
+    enable_region(0);
+    tick(20);
+    expect_credit_registers(0, REGION_CREDITS, "after the enable");
+    foreach (queued[i]) region_do(0, OP_READ_OWN, queued[i]);
+    wait_idle("region 0 after the enable");
+    tick(30);
+    expect_credit_registers(0, REGION_CREDITS, "quiet after the enable");
+    flush_and_compare();
+  endtask
