@@ -224,3 +224,140 @@
     expect_credit_registers(0, REGION_CREDITS, "quiet after the enable");
     flush_and_compare();
   endtask
+
+  // Host lines in every way of the given sets, held by the host so that every allocation into
+  // them makes a victim that the host must answer
+  task automatic host_fill_sets(longint unsigned base, int unsigned sets);
+    for (int w = 0; w < SF_WAYS; w++)
+    for (int set = 0; set < sets; set++) begin
+      host_do(OP_READ_SHARED, line_at(base + w * SF_SETS + set));
+      while (host.outstanding >= 32 && error_count == 0) tick();
+    end
+    wait_idle("the fill of the sets", 60000);
+  endtask
+
+  // A line of one of the filled sets that nobody holds yet
+  function automatic cha_line_t allocating_line(longint unsigned base, int unsigned sets,
+                                                int unsigned index);
+    return line_at(base + (SF_WAYS + index / sets) * SF_SETS + index % sets);
+  endfunction
+
+  // Allocation FIFO depth, read inside the filter to show the case was reached
+  function automatic int unsigned alloc_fifo_count();
+    return int'(u_dut.u_snoop_filter.u_victims.queue_count_q);
+  endfunction
+
+  // A region fails while its requests queue in the allocation FIFO behind a live host request
+  // that cannot get a slot. Its entries are cancelled in place, the host's new requests take
+  // the freed trackers, and the FIFO fills, so later allocations are sent back and look up
+  // again until the victims' snoops are answered.
+  task automatic test_fail_behind_full_alloc_fifo();
+    localparam longint unsigned BASE = 'h600000;
+    localparam int unsigned SETS = (SF_SETS > 128) ? 128 : SF_SETS - 1;
+    localparam int unsigned TIMEOUT = 3000;
+    localparam int unsigned REGION_SENT = REQUEST_LIMIT;
+    localparam int unsigned FLOOD = REQUEST_LIMIT + 16;
+    localparam logic [APB_DATA_W-1:0] IRQ_FAILED = 32'h1 << 4;
+    cha_line_t owned;
+    int unsigned next_index;
+    int unsigned most_at_once;
+    int unsigned at_failure;
+    int unsigned full_cycles;
+    int unsigned send_backs_before;
+    int unsigned send_backs;
+    int unsigned waited;
+    longint unsigned failed_at;
+    longint unsigned released;
+    start();
+    quiet_knobs();
+    enable_region(0);
+    u_apb.write(12'h010, TIMEOUT);
+    owned = line_at(BASE + SETS);
+
+    note($sformatf("region 0 owns a line outside the sets; the host fills %0d sets with %0d lines each", SETS,
+                   SF_WAYS));
+    region_do(0, OP_READ_OWN, owned);
+    wait_region_state(0, owned, OWN_CLEAN);
+    host_fill_sets(BASE, SETS);
+
+    note($sformatf("host snoop answers held: %0d allocations take every victim slot, one more waits",
+                   NUM_VICTIMS));
+    host.set_hold(KIND_SNOOP, 1);
+    next_index = 0;
+    for (int i = 0; i < NUM_VICTIMS + 1; i++) begin
+      host_do(OP_READ_SHARED, allocating_line(BASE, SETS, next_index));
+      next_index++;
+    end
+    waited = 0;
+    while (alloc_fifo_count() == 0 && waited < 2000 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    if (alloc_fifo_count() == 0) fail("no host allocation waits for a victim slot");
+    tick(50);
+
+    note("region 0 stops answering; the host reads its line and the recall waits");
+    region[0].hang = 1;
+    ref_model.set_hung(0, 1);
+    host_do(OP_READ_UNIQUE, owned);
+    while (!region_snp_valid[0] && error_count == 0) tick();
+
+    note($sformatf("region 0 sends %0d read-owns into the full sets", REGION_SENT));
+    for (int i = 0; i < REGION_SENT; i++) begin
+      region_do(0, OP_READ_OWN, allocating_line(BASE, SETS, next_index));
+      next_index++;
+    end
+    most_at_once = 0;
+    u_apb.write(12'h024, IRQ_FAILED);
+    while (irq !== 1'b1 && error_count == 0 && waited < 2 * TIMEOUT) begin
+      tick();
+      waited++;
+      if (alloc_fifo_count() > most_at_once) most_at_once = alloc_fifo_count();
+    end
+    at_failure = alloc_fifo_count();
+    note($sformatf("%0d allocations queued when region 0 fails, at most %0d before", at_failure,
+                   most_at_once));
+    watch_failure(0, 10, failed_at);
+    region[0].fail_region();
+
+    note($sformatf("the host sends %0d more allocations into the freed trackers", FLOOD));
+    send_backs_before = u_dut.u_tracker.u_cha_victim_wait_checker.send_backs;
+    for (int i = 0; i < FLOOD; i++) begin
+      host_do(OP_READ_SHARED, allocating_line(BASE, SETS, next_index));
+      next_index++;
+    end
+    full_cycles = 0;
+    for (int i = 0; i < 1000 && error_count == 0; i++) begin
+      tick();
+      if (alloc_fifo_count() > most_at_once) most_at_once = alloc_fifo_count();
+      if (alloc_fifo_count() == ALLOC_FIFO_DEPTH) full_cycles++;
+    end
+    send_backs = u_dut.u_tracker.u_cha_victim_wait_checker.send_backs - send_backs_before;
+    note($sformatf(
+         "allocation FIFO: %0d entries at most, full in %0d of 1,000 cycles after the failure; %0d requests sent back",
+         most_at_once,
+         full_cycles,
+         send_backs
+         ));
+    measure("alloc_fifo_most", real'(most_at_once), "entries", $sformatf(
+            "%0d, cover point", ALLOC_FIFO_DEPTH));
+    measure("alloc_fifo_send_backs", real'(send_backs), "decisions", "above 0, cover point");
+    if (most_at_once < ALLOC_FIFO_DEPTH)
+      fail($sformatf("case not reached: the allocation FIFO held at most %0d of %0d entries",
+                     most_at_once, ALLOC_FIFO_DEPTH));
+    if (send_backs == 0) fail("case not reached: no request found the allocation FIFO full");
+
+    note("host snoop answers released: every request of the host is answered");
+    released = cycle;
+    host.set_hold(KIND_SNOOP, 0);
+    wait_idle("the allocations after the release", 60000);
+    note($sformatf("every allocation answered %0d cycles after the release", cycle - released));
+    if (!host.last_grant_poison.exists(owned) || host.last_grant_poison[owned] != '1)
+      fail($sformatf("host read of line 0x%0h lost by region 0 was not fully poisoned", owned));
+    region[0].hang = 0;
+    region[0].reset();
+    ref_model.set_hung(0, 0);
+    u_apb.write(12'h020, IRQ_FAILED);
+    u_apb.write(12'h024, 32'h0);
+    flush_and_compare();
+  endtask
