@@ -361,3 +361,123 @@
     u_apb.write(12'h024, 32'h0);
     flush_and_compare();
   endtask
+
+  // Figures of the victim wait checker inside the tracker
+  function automatic void victim_figures(string what, output int unsigned queue_most);
+    queue_most = u_dut.u_tracker.u_cha_victim_wait_checker.queue_most;
+    note($sformatf(
+         "%s: %0d victims, %0d queued for a tracker entry, at most %0d at once; worst start wait %0d, run %0d, slot hold %0d, request wait %0d cycles",
+         what,
+         u_dut.u_tracker.u_cha_victim_wait_checker.victims_made,
+         u_dut.u_tracker.u_cha_victim_wait_checker.victims_queued,
+         queue_most,
+         u_dut.u_tracker.u_cha_victim_wait_checker.worst_start,
+         u_dut.u_tracker.u_cha_victim_wait_checker.worst_run,
+         u_dut.u_tracker.u_cha_victim_wait_checker.worst_hold,
+         u_dut.u_tracker.u_cha_victim_wait_checker.worst_wait
+         ));
+  endfunction
+
+  // Trackers held by requests and by victims, read inside the tracker for the log
+  function automatic string tracker_use();
+    int unsigned requests;
+    int unsigned victims;
+    requests = 0;
+    victims  = 0;
+    for (int e = 0; e < NUM_TRACKERS; e++) begin
+      if (u_dut.u_tracker.entry_q[e].valid && u_dut.u_tracker.entry_q[e].victim) victims++;
+      else if (u_dut.u_tracker.entry_q[e].valid) requests++;
+    end
+    return $sformatf("%0d trackers hold requests and %0d victims, %0d victims wait for one, %0d allocations for a slot",
+                     requests, victims, u_dut.u_tracker.victim_queue_count, alloc_fifo_count());
+  endfunction
+
+  // Hold or release the snoop and recall answers of every requester
+  function automatic void hold_snoop_answers(bit on);
+    host.set_hold(KIND_SNOOP, on);
+    for (int r = 0; r < NUM_REGIONS; r++) region[r].set_hold(KIND_SNOOP, on);
+  endfunction
+
+  // The victim-start queue filled to the NUM_VICTIMS - VICTIM_RESERVE records that the reserve
+  // allows. Every victim slot holds a snoop or recall of a clean line whose answer is held,
+  // with the owners spread over all five ports, a second set of allocations waits for slots,
+  // and host reads on a closed AR take the other trackers. When the answers are released
+  // together, the victims end faster than one a cycle, and the trackers they free go to the
+  // waiting host reads while the woken allocations make their victims one a cycle, so the
+  // requests reach the request limit and the new victims, whose answers are held again, queue
+  // for the reserve.
+  task automatic test_victim_start_queue_full();
+    localparam longint unsigned BASE = 'h700000;
+    localparam int unsigned SETS = (SF_SETS >= 64) ? 32 : SF_SETS / 2;
+    localparam int unsigned QUEUE_LIMIT = NUM_VICTIMS - (NUM_TRACKERS - REQUEST_LIMIT);
+    localparam int unsigned OTHER_READS = REQUEST_LIMIT;
+    line_list_t owned;
+    cha_line_t line;
+    int unsigned queue_most;
+    int unsigned next_index;
+    int unsigned waited;
+    start();
+    quiet_knobs();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+
+    note($sformatf("the host and the four regions hold clean lines in every way of %0d sets", SETS));
+    for (int w = 0; w < SF_WAYS; w++)
+    for (int set = 0; set < SETS; set++) begin
+      line = line_at(BASE + w * SF_SETS + set);
+      if ((w + set) % (NUM_REGIONS + 1) == NUM_REGIONS) host_do(OP_READ_SHARED, line);
+      else region_do((w + set) % (NUM_REGIONS + 1), OP_READ_OWN, line);
+      while ((host.outstanding >= 16 || region[0].req_q.size() > 4 || region[1].req_q.size() > 4 ||
+              region[2].req_q.size() > 4 || region[3].req_q.size() > 4) && error_count == 0)
+        tick();
+    end
+    wait_idle("the fill", 60000);
+
+    note($sformatf("snoop and recall answers held; %0d host reads into the full sets take every slot, %0d more wait",
+                   NUM_VICTIMS, NUM_VICTIMS));
+    hold_snoop_answers(1);
+    next_index = 0;
+    for (int i = 0; i < 2 * NUM_VICTIMS; i++) begin
+      host_do(OP_READ_SHARED, line_at(BASE + (SF_WAYS + next_index / SETS) * SF_SETS +
+                                      next_index % SETS));
+      next_index++;
+    end
+    waited = 0;
+    while (alloc_fifo_count() < NUM_VICTIMS && waited < 2000 && error_count == 0) begin
+      tick();
+      waited++;
+    end
+    tick(50);
+    note(tracker_use());
+
+    note($sformatf("AR closes and the host presents %0d reads of lines in other sets", OTHER_READS));
+    u_memory.ar_ready_pct = 0;
+    for (int i = 0; i < OTHER_READS; i++)
+      host_do(OP_READ_SHARED, line_at(BASE + SF_SETS * (i / SETS) + SETS + i % SETS));
+    tick(100);
+    note(tracker_use());
+
+    note("every held answer is released at once, and the answers to the new victims are held");
+    hold_snoop_answers(0);
+    hold_snoop_answers(1);
+    queue_most = 0;
+    for (int i = 0; i < 400 && error_count == 0; i++) begin
+      tick();
+      if (u_dut.u_tracker.victim_queue_count > queue_most)
+        queue_most = u_dut.u_tracker.victim_queue_count;
+      if (i % 50 == 0) note(tracker_use());
+    end
+    note("the answers and AR are released");
+    hold_snoop_answers(0);
+    u_memory.ar_ready_pct = 100;
+    wait_idle("the allocations and the held reads", 60000);
+    victim_figures("after the release", queue_most);
+    measure("victim_start_queue_most", real'(queue_most), "victims", $sformatf(
+            "%0d, the most the reserve allows, cover point", QUEUE_LIMIT));
+    if (queue_most < QUEUE_LIMIT)
+      fail($sformatf("case not reached: at most %0d victims waited for a tracker entry, the reserve allows %0d",
+                     queue_most, QUEUE_LIMIT));
+    if (queue_most > QUEUE_LIMIT)
+      fail($sformatf("%0d victims waited for a tracker entry, more than the %0d the reserve allows",
+                     queue_most, QUEUE_LIMIT));
+    flush_and_compare();
+  endtask
