@@ -810,6 +810,7 @@ module cha_tb;
       "credit_count_failed": test_credit_count_failed();
       "fail_behind_full_alloc_fifo": test_fail_behind_full_alloc_fifo();
       "victim_start_queue_full": test_victim_start_queue_full();
+      "victim_bound_worst": test_victim_bound_worst();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

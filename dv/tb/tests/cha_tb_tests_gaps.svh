@@ -481,3 +481,138 @@
                      queue_most, QUEUE_LIMIT));
     flush_and_compare();
   endtask
+
+  // Readies that take one transfer in five cycles and answers presented 16 cycles after the
+  // message was taken, the limits of the victim bound's conditions. An answer is presented in
+  // the cycle after its delay has run out, so the delay is set one lower.
+  function automatic void slowest_host();
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      host.delay_min[k] = 15;
+      host.delay_max[k] = 15;
+    end
+    host.snp_ready_pct = 0;
+    host.rsp_ready_pct = 0;
+    host.dat_ready_pct = 0;
+    host.ready_low_max = 4;
+  endfunction
+
+  function automatic void slowest_region(int unsigned r);
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      region[r].delay_min[k] = 15;
+      region[r].delay_max[k] = 15;
+    end
+    region[r].snp_ready_pct = 0;
+    region[r].rsp_ready_pct = 0;
+    region[r].dat_ready_pct = 0;
+    region[r].ready_low_max = 4;
+  endfunction
+
+  // Fail the test, not only the checker, on a figure past its bound
+  function automatic void victim_bound_verdict();
+    localparam int unsigned RUN_LIMIT = 1000;
+    localparam int unsigned START_LIMIT = RUN_LIMIT + 1;
+    longint unsigned start_worst;
+    longint unsigned run_worst;
+    longint unsigned hold_worst;
+    longint unsigned wait_worst;
+    start_worst = u_dut.u_tracker.u_cha_victim_wait_checker.worst_start;
+    run_worst = u_dut.u_tracker.u_cha_victim_wait_checker.worst_run;
+    hold_worst = u_dut.u_tracker.u_cha_victim_wait_checker.worst_hold;
+    wait_worst = u_dut.u_tracker.u_cha_victim_wait_checker.worst_wait;
+    if (start_worst > START_LIMIT)
+      fail($sformatf("a victim waited %0d cycles for a tracker entry, bound %0d", start_worst,
+                     START_LIMIT));
+    if (run_worst > RUN_LIMIT)
+      fail($sformatf("a victim ran for %0d cycles, bound %0d", run_worst, RUN_LIMIT));
+    if (hold_worst > SLOT_HOLD_LIMIT)
+      fail($sformatf("a victim slot was held for %0d cycles, bound %0d", hold_worst,
+                     SLOT_HOLD_LIMIT));
+    if (wait_worst > VICTIM_WAIT_LIMIT)
+      fail($sformatf("a request waited %0d cycles for victims, bound %0d", wait_worst,
+                     VICTIM_WAIT_LIMIT));
+  endfunction
+
+  // The victim bound's worst case, built as far as the ports allow under the bound's
+  // conditions. Region 0 owns every way of the sets dirty, and the host reads every one of
+  // those lines, so that the host's transactions are decided on the lines that later become
+  // victims. They recall region 0 and read memory, up to the request limit at once against a
+  // 60-cycle memory, and each answer waits behind the others on a host port that takes one
+  // transfer in five cycles. Region 1 then allocates into the same sets, and its victims first
+  // wait for those transactions, then recall region 0 on a snoop port that takes one transfer
+  // in five cycles, and write the dirty data. The victim is chosen inside the filter, so the
+  // test cannot make each victim the line with the latest transaction.
+  task automatic test_victim_bound_worst();
+    localparam longint unsigned BASE = 'h780000;
+    localparam int unsigned SETS = (SF_SETS >= 64) ? 24 : SF_SETS;
+    localparam int unsigned ALLOCATIONS = 2 * REQUEST_LIMIT;
+    line_list_t owned;
+    int unsigned queue_most;
+    int unsigned host_sent;
+    int unsigned region_sent;
+    longint unsigned started;
+    start();
+    quiet_knobs();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+
+    note($sformatf("region 0 owns every way of %0d sets and dirties each line", SETS));
+    for (int w = 0; w < SF_WAYS; w++)
+    for (int set = 0; set < SETS; set++) owned.push_back(line_at(BASE + w * SF_SETS + set));
+    foreach (owned[i]) begin
+      region_do(0, OP_READ_OWN, owned[i]);
+      while (region[0].req_q.size() > 4 && error_count == 0) tick();
+    end
+    wait_idle("region 0's fill", 60000);
+    foreach (owned[i]) void'(region[0].store(owned[i]));
+
+    note("the host and regions 0 and 1 at the limits of the bound's conditions, memory at 60 cycles");
+    slowest_host();
+    slowest_region(0);
+    slowest_region(1);
+    u_memory.read_latency = 60;
+    u_memory.stall_max = 0;
+    victim_bound_check(1);
+
+    note($sformatf("the host reads all %0d lines, region 1 allocates %0d lines into the same sets",
+                   owned.size(), ALLOCATIONS));
+    started = cycle;
+    host_sent = 0;
+    region_sent = 0;
+    while ((host_sent < owned.size() || region_sent < ALLOCATIONS) && error_count == 0) begin
+      if (host_sent < owned.size() && host.req_q.size() < 2) begin
+        host_do(OP_READ_SHARED, owned[host_sent]);
+        host_sent++;
+      end
+      if (host_sent >= REQUEST_LIMIT && region_sent < ALLOCATIONS && region[1].req_q.size() < 2) begin
+        region_do(1, OP_READ_OWN, line_at(BASE + (SF_WAYS + region_sent / SETS) * SF_SETS +
+                                         region_sent % SETS));
+        region_sent++;
+      end
+      tick();
+      if ((cycle - started) % 2000 == 0)
+        note($sformatf("%0d host reads and %0d allocations sent; %s", host_sent, region_sent,
+                       tracker_use()));
+    end
+    wait_idle("the reads and allocations", 200000);
+    victim_bound_check(0);
+    victim_figures($sformatf("done after %0d cycles", cycle - started), queue_most);
+
+    measure("victim_start_wait_worst", real'(u_dut.u_tracker.u_cha_victim_wait_checker.worst_start),
+            "cycles", "at most 1,001");
+    measure("victim_run_worst", real'(u_dut.u_tracker.u_cha_victim_wait_checker.worst_run),
+            "cycles", "at most 1,000");
+    measure("victim_slot_hold_worst", real'(u_dut.u_tracker.u_cha_victim_wait_checker.worst_hold),
+            "cycles", "at most 2,001");
+    measure("victim_request_wait_worst",
+            real'(u_dut.u_tracker.u_cha_victim_wait_checker.worst_wait), "cycles",
+            "at most 6,003");
+    measure("victim_start_queue_most_worst_case", real'(queue_most), "victims", "reported");
+    victim_bound_verdict();
+    if (u_dut.u_tracker.u_cha_victim_wait_checker.victims_made < ALLOCATIONS)
+      fail($sformatf("case not reached: only %0d victims for %0d allocations into full sets",
+                     u_dut.u_tracker.u_cha_victim_wait_checker.victims_made, ALLOCATIONS));
+    quiet_knobs();
+    host.ready_low_max = 0;
+    region[0].ready_low_max = 0;
+    region[1].ready_low_max = 0;
+    flush_and_compare();
+  endtask
