@@ -210,6 +210,14 @@ Features
      - ``credit_overrun_active``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``
      - a region sends four requests beyond its credits while active, while quiescing with the walk running (after spending its eight held credits), and after a re-enable in mid-traffic that follows a quiesce with three credits spent; the host and the other regions run traffic throughout. Each request without a credit is dropped and never answered, and the error log holds exactly one ``ERR_NO_CREDIT`` record for it with the region's port, the request's address and its ``txn_id``. ``DROP_CREDIT`` and ``CREDIT_COUNT`` read back the model's counts at quiet points (8 when idle and active, 0 after the quiescing region spent its credits, 5 while isolated with three spent, 8 again after the re-enable), every other request completes against the reference model, the drain completes and no line stays owned
      - listed
+   * -
+     - ``credit_drop_refill_owed``
+     - software quiesces region 0 in the register write after its enable, so most of the enable pulses are never sent, while the region sends twelve read-owns from the first cycle of its epoch without waiting for a pulse. The first eight enter the FIFO on the count loaded at the enable and the last four are dropped, logged as ``ERR_NO_CREDIT`` and never answered. The test fails unless a pulse was still owed at the drops. No pulse follows the quiesce command, ``CREDIT_COUNT`` reads 0 once the region is isolated, and after the next enable exactly eight pulses arrive and the count reads 8. The checks that assume a region keeps to its own credits are switched off while it breaks the rule.
+     - listed
+   * -
+     - ``credit_count_failed``
+     - region 0 fails by a recall timeout while three of its requests wait in its FIFO behind trackers held by host reads on a closed AR. ``CREDIT_COUNT`` must read 5 before the failure, and 0 at the failure, every 25 cycles while the held reads drain and after the scrub, with no pulse sent. After the scrub the enable loads 8 and sends exactly eight pulses.
+     - listed
    * - Ordering on one line
      - ``conflicted_no_lookup``, ``hot_lines``, ``case_two_ports_one_line``
      - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line
@@ -230,6 +238,14 @@ Features
      - ``victim_fifo_wait``, ``case_victim_writeback``, ``case_victim_writeback_small``
      - allocation FIFO with 24 or more entries, shown by every general tracker waiting for a slot while the victim answers are held; victim whose owner is writing it back, in both orders, at the product and the formal size
      - listed
+   * -
+     - ``victim_start_queue_full``
+     - every victim slot holds a snoop or recall whose answer is held, with the owners spread over all five ports, 24 allocations wait for slots and host reads on a closed AR take the other trackers. The held answers are released together and the answers to the new victims are held again, so the requests reach ``REQUEST_LIMIT``, 16 victims run and 8 wait in the victim-start queue, the most the reserve allows. The depth is read inside the tracker, and the test fails unless it reaches 8 and never passes it.
+     - listed
+   * -
+     - ``victim_bound_worst``
+     - the victim bound's worst case under its conditions: region 0 owns 24 full sets dirty, the host reads every one of those lines up to the request limit against a 60-cycle memory, and region 1 allocates 96 lines into the same sets, with the host and both regions taking one transfer in five cycles and answering after 16. The victim wait checker times the start wait, run time, slot hold time and request wait inside the home and fails the test past 1,001, 1,000, 2,001 and 6,003 cycles. The victim is chosen inside the filter, so the test cannot make each victim the line with the latest decided transaction, hold that transaction's read for a write of its line, or fill the writeback buffer ahead of the victim's copy.
+     - listed (known issue)
    * - Back-to-back lookups of one set
      - ``case_model_victim_forward``, ``case_model_same_line_back_to_back``
      - same-set lookups in consecutive cycles, with a victim from the first; same-line requests in consecutive cycles
@@ -309,6 +325,10 @@ Features
    * -
      - ``fail_read_own_at_port``
      - a region fails while the data of its read-own of a host-Modified line and of a clean line waits at its port with ready low; the host reads both back with their data and no poison; expiry measured from the data presentation
+     - listed
+   * -
+     - ``fail_behind_full_alloc_fifo``
+     - the host fills 128 sets and its snoop answers are held, so every victim slot is taken and a host allocation heads the allocation FIFO. Region 0 queues read-owns behind it and fails by a recall timeout, and the host then sends 64 more allocations into the freed trackers. The test fails unless the FIFO, read inside the filter, reaches ``ALLOC_FIFO_DEPTH`` entries and the victim wait checker counts requests sent back. After the release every host request is answered, the lost line reads back poisoned and memory matches the shadow. It runs at the product size only.
      - listed
    * - Registers, error log and interrupt
      - ``errors``
@@ -460,7 +480,7 @@ Second review cases
    * - Error data taken by a region names a tracker that a later read-own of the region reuses; the read-own's data never leaves the home, so the failure does not poison the line
      - ``fail_after_error_data``
      - listed
-   * - A region fails while the error answer to its read-own still waits for room at its port; the entry ends without an evict lookup or a poisoned write, the scrub finishes and the region is enabled again
+   * - A region fails while the error answer to its read-own still waits for room at its port; the entry ends without an evict lookup or a poisoned write, the scrub finishes and the region is enabled again. The erroneous address differs from a line the region owns dirty only in its instance bits, and that line reads back poisoned. Afterwards the host must have ``REQUEST_LIMIT`` reads in flight at once against a 600-cycle memory, which an entry left over from the failure would prevent, and the re-enabled region is quiesced within 6,000 cycles
      - ``fail_with_error_queued``
      - listed
    * - A request that would park on a slot freed in the same cycle looks up again instead
