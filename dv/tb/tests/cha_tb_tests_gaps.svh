@@ -409,7 +409,7 @@
   task automatic test_victim_start_queue_full();
     localparam longint unsigned BASE = 'h700000;
     localparam int unsigned SETS = (SF_SETS >= 64) ? 32 : SF_SETS / 2;
-    localparam int unsigned QUEUE_LIMIT = NUM_VICTIMS - (NUM_TRACKERS - REQUEST_LIMIT);
+    localparam int unsigned QUEUE_LIMIT = NUM_VICTIMS - VICTIM_RESERVE;
     localparam int unsigned OTHER_READS = REQUEST_LIMIT;
     line_list_t owned;
     cha_line_t line;
