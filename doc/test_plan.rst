@@ -434,7 +434,7 @@ the requester and memory models.
      - ``case_reset_during_scrub``
      - listed
    * - Start from random state in every flop and memory before reset
-     - every reset test above, and ``host_basic``, ``mixed_random``, ``miss_to_ar``, ``write_partial_order``, ``regs_access``, ``errors``, ``quiesce_reenable``, ``region_failure``, ``victim_back_to_back``, ``case_five_ports_one_line``, ``dbuf_bank_share`` and ``credit_overrun_active``, each marked ``random-start`` in the list
+     - every reset test above, and ``host_basic``, ``mixed_random``, ``miss_to_ar``, ``write_partial_order``, ``regs_access``, ``errors``, ``quiesce_reenable``, ``region_failure``, ``victim_back_to_back``, ``case_five_ports_one_line``, ``dbuf_bank_share``, ``credit_overrun_active`` and ``credit_count_failed``, each marked ``random-start`` in the list
      - listed
 
 Every other test starts the design from unknown values, which the reset must
