@@ -436,3 +436,82 @@ had not written the plan worked cases through it and found B1 to B3.
      - minor
      - The directed test is in the test plan, and the checker covers the three cases in each bank.
      - ``dbuf_same_cycle_merge``, cover points of the data buffer checker (a held write and a contest in bank 1 were not reached by ``mixed_random``, ``mixed_random_stalls``, ``dbuf_bank_share`` or ``dbuf_same_cycle_merge``, and ``make coverage`` has not been run)
+
+Region cache
+------------
+
+The region cache's plan was reviewed in the same way before its RTL was
+written, by reviewers who had only the requirements and the plan. Every fix
+below is in the plan and in the region cache specification. The tests are in
+the region cache's list (``make rc-sim``), the system tests in the system list
+(``make sys-sim``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - The fill's ``RSP_ACK`` waited for a free writeback entry, while every writeback entry waited for a credit or for a home held at its request limit by the cache's own unacknowledged read-owns. No acknowledge came, no tracker freed, and the home failed the region.
+     - serious
+     - Each miss reserves a writeback entry before its read-own, and the acknowledge is sent once both beats are in the fill buffer and depends on nothing else.
+     - ``rc_a1_ack_at_limit`` (misses to one home at its request limit, credits at zero, every fill displacing a victim; acknowledge latency measured)
+   * - A2
+     - Sixteen writeback entries held about 84 cycles each carry 0.19 victims a cycle, below the streaming target.
+     - serious
+     - 64 writeback entries.
+     - ``rc_stream_one_beat``, ``rc_stream_two_beats`` (full cache)
+   * - A3
+     - A recall finds its line in a writeback or evict entry still waiting for a credit. Answering "not held" loses the dirty data, and sending the writeback later breaks a requester obligation.
+     - serious
+     - An unsent writeback answers with its data and an unsent evict with ``RSP_SNP_ACK``. The unsent request is cancelled and the entry frees.
+     - ``rc_a3_recall_held_victim`` (dirty and clean), ``rc_model_recall_unsent_writeback``
+   * - A4
+     - A recall arrives between the fill op and the replays of the requests that joined the miss. The replays miss into an entry that has already sent its read-own and never complete.
+     - serious
+     - The fill op takes the entry out of the line CAM, the waiters replay in order ahead of newer requests to the line, a re-miss allocates a new entry, and every fill completes one request first.
+     - ``rc_a4_recall_before_replay``, ``rc_model_replay_ahead_of_new``
+   * - A5
+     - Partial stores on single-port macros without a write mask are read-modify-writes, so back-to-back partial stores to one way and beat cannot run one a cycle.
+     - serious
+     - The hit target covers loads and full-beat stores. Partial stores lose one cycle per same-macro neighbour.
+     - ``rc_hit_rate``, ``rc_partial_hit_rate``, ``rc_model_merge_then_load``
+   * - A6
+     - A memory read error comes back as a normal grant with every poison bit set. Treating it as an error answer sends no acknowledge, and the home fails the region.
+     - serious
+     - Error answers are recognized by the ``error`` bit alone. Poisoned grants are filled, acknowledged and returned with their poison.
+     - ``rc_a6_poisoned_grant``, ``sys_poison`` (memory read error on the real home)
+   * - A7
+     - After a fabric reset the new accelerator reuses a tag that an old request still holds in the core, so a response is lost or delivered twice.
+     - serious
+     - Request ready stays low after a fabric reset until the old fabric's requests have left the core.
+     - ``rc_a7_tag_reuse``, ``rc_fab_reset_traffic``
+   * - A8
+     - The data macros are exactly 256 bits wide and poison had no storage, so poisoned lines were returned and written back as good data.
+     - serious
+     - Poison has its own array per way and follows every fill, store, recall and writeback.
+     - ``rc_a8_poison_words`` (poisoned fill, loads, partial and full-word stores, writeback and recall data word by word)
+   * - A9
+     - A response reserve held by a request waiting on a miss capped the cache at 16 requests, left half the miss entries unused and starved hits.
+     - serious
+     - A response buffer on the home clock with one entry per tag, so admission needs only a free tag.
+     - ``rc_a9_misses_with_hits`` (32 misses in flight with hits beside them)
+   * - A10
+     - Fills always went first, so a burst of 32 fills from four homes kept a recall out for 40 to 70 cycles against the 12-cycle target and the home's 16-cycle assumption.
+     - serious
+     - Fills and recalls take turns.
+     - ``rc_a10_recall_during_fills`` (recall latency during fill bursts from four homes)
+   * - A11
+     - With single-port tag macros a fill reads and then writes its set's tags in two slots, so streaming misses peak at 0.2 to 0.33 lines a cycle.
+     - serious
+     - The fill's tag write costs no pipeline slot (1R1W tag array), and the streaming targets are stated with their slot arithmetic.
+     - ``rc_stream_one_beat``, ``rc_stream_two_beats``, ``rc_model_fill_tag_bypass``
+   * - A12
+     - A response crossing FIFO of 8 against a pointer round trip of about 12 home cycles carries only about 0.7 responses a cycle.
+     - serious
+     - 16 entries in each direction.
+     - ``rc_hit_rate`` (one response a cycle at equal clocks), the crossing's unit testbench (``cha_rc_cdc_tb``)
