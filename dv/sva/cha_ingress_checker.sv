@@ -27,8 +27,8 @@ module cha_ingress_checker
     // verilator lint_off UNUSEDSIGNAL
     input cha_ing_rsp_t                                            ing_rsp_q_o,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                                    ing_dbuf_wr_valid_q_o,
-    input cha_dbuf_wr_t                                            ing_dbuf_wr_q_o,
+    input logic              [        BEATS-1:0]                   ing_dbuf_wr_valid_q_o,
+    input cha_dbuf_wr_t      [        BEATS-1:0]                   ing_dbuf_wr_q_o,
     input logic                                                    dbuf_ing_wr_ready_q_i,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
@@ -45,7 +45,8 @@ module cha_ingress_checker
     input logic              [              1:0]                   host_count,
     input logic              [  NUM_REGIONS-1:0]                   region_fifo_push,
     input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_return_owed,
-    input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_fifo_count
+    input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_fifo_count,
+    input logic              [        BEATS-1:0][   NUM_PORTS-1:0] dat_bank_gnt
 );
 
   // Stage c2 handshake
@@ -68,10 +69,26 @@ module cha_ingress_checker
   // Data buffer write handshake
   a_dbuf_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_dbuf_wr_valid_q_o && !dbuf_ing_wr_ready_q_i |=>
-      ing_dbuf_wr_valid_q_o && $stable(
+    (ing_dbuf_wr_valid_q_o != '0) && !dbuf_ing_wr_ready_q_i |=>
+      $stable(
+      ing_dbuf_wr_valid_q_o
+  ) && $stable(
       ing_dbuf_wr_q_o
   ));
+
+  // Each stream carries the beats of its own bank, and a port wins in one stream at most
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_dbuf_bank
+    a_dbuf_bank_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ing_dbuf_wr_valid_q_o[bank] |-> (ing_dbuf_wr_q_o[bank].beat == BEAT_W'(bank)));
+  end
+
+  a_dat_one_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) (dat_bank_gnt[0] & dat_bank_gnt[1]) == '0);
+
+  c_dbuf_two_beats :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (ing_dbuf_wr_valid_q_o == '1) && dbuf_ing_wr_ready_q_i);
 
   // Host register takes a request whenever it has room
   a_host_ready :

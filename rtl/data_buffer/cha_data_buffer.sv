@@ -11,17 +11,16 @@ module cha_data_buffer
     input logic [NUM_TRACKERS-1:0] trk_dbuf_poison_i,
 
     // Writers
-    input  logic         ing_dbuf_wr_valid_q_i,
-    input  cha_dbuf_wr_t ing_dbuf_wr_q_i,
-    output logic         dbuf_ing_wr_ready_q_o,
-    input  logic         mem_dbuf_wr_valid_i,
-    input  cha_dbuf_wr_t mem_dbuf_wr_i,
-    output logic         dbuf_mem_wr_ready_o,
+    input  logic         [BEATS-1:0] ing_dbuf_wr_valid_q_i,
+    input  cha_dbuf_wr_t [BEATS-1:0] ing_dbuf_wr_q_i,
+    output logic                     dbuf_ing_wr_ready_q_o,
+    input  logic                     mem_dbuf_wr_valid_i,
+    input  cha_dbuf_wr_t             mem_dbuf_wr_i,
+    output logic                     dbuf_mem_wr_ready_o,
 
-    // Inbound beat report
-    output logic                  dbuf_in_beat_valid_q_o,
-    output cha_trk_t              dbuf_in_beat_slot_q_o,
-    output logic     [BEAT_W-1:0] dbuf_in_beat_num_q_o,
+    // Inbound beat report, one per bank
+    output logic     [BEATS-1:0] dbuf_in_beat_valid_q_o,
+    output cha_trk_t [BEATS-1:0] dbuf_in_beat_slot_q_o,
 
     // Readers
     input  logic                      rsp_dbuf_rd_valid_i,
@@ -64,28 +63,43 @@ module cha_data_buffer
     end
   end
 
-  // Ingress writes wait in a short FIFO
+  // Ingress beat pairs wait in a short FIFO
+  // The ingress sends up to one beat per bank in a cycle, each from a different port. A pair
+  // leaves the FIFO only when both of its beats are written, so a port's beats land in order.
+  typedef struct packed {
+    logic [BEATS-1:0]         valid;
+    cha_dbuf_wr_t [BEATS-1:0] beat;
+  } ing_pair_t;
+
   logic                           ing_valid;
-  cha_dbuf_wr_t                   ing_head;
+  ing_pair_t                      ing_push_pair;
+  ing_pair_t                      ing_pair;
+  cha_dbuf_wr_t [      BEATS-1:0] ing_head;
   logic                           ing_pop;
+  logic         [      BEATS-1:0] ing_done_q;
 
   logic         [ING_COUNT_W-1:0] unused_ingress_count;
 
+  assign ing_push_pair.valid = ing_dbuf_wr_valid_q_i;
+  assign ing_push_pair.beat  = ing_dbuf_wr_q_i;
+
   cha_fifo #(
-      .T    (cha_dbuf_wr_t),
+      .T    (ing_pair_t),
       .DEPTH(ING_DEPTH)
   ) u_ingress (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush_i     (1'b0),
-      .push_valid_i(ing_dbuf_wr_valid_q_i),
+      .push_valid_i(ing_dbuf_wr_valid_q_i != '0),
       .push_ready_o(dbuf_ing_wr_ready_q_o),
-      .push_data_i (ing_dbuf_wr_q_i),
+      .push_data_i (ing_push_pair),
       .pop_valid_o (ing_valid),
       .pop_ready_i (ing_pop),
-      .pop_data_o  (ing_head),
+      .pop_data_o  (ing_pair),
       .count_o     (unused_ingress_count)
   );
+
+  assign ing_head = ing_pair.beat;
 
   // Arbitrate reads per bank
   // The copy for W wins every contest. It streams beat 0 and beat 1 in turn, so a response read
@@ -113,6 +127,8 @@ module cha_data_buffer
   // Each writer has its own RAM in every bank. A write to an address that a reader asks for in the
   // same cycle waits, because the RAM returns undefined data for a read of the word being written.
   // Reader requests rather than grants are compared to keep the read arbitration off this path.
+  // Bank 1 of a pair also waits while bank 0 of the pair names the same slot and is not yet
+  // written, so the beat report never names one slot twice in a cycle.
   logic [BEATS-1:0] ing_wr_req;
   logic [BEATS-1:0] mem_wr_req;
   logic [BEATS-1:0] ing_wr_block;
@@ -122,30 +138,46 @@ module cha_data_buffer
   logic [BEATS-1:0] same_cycle;
   logic [BEATS-1:0][BE_W-1:0] mem_fill;
   logic [BEATS-1:0][POISON_W-1:0] mem_fill_poison;
+  logic ing_slot_shared;
+
+  assign ing_slot_shared = ing_wr_req[0] && (ing_head[0].slot == ing_head[1].slot);
 
   always_comb begin
     for (int unsigned bank = 0; bank < BEATS; bank++) begin
-      ing_wr_req[bank] = ing_valid && (ing_head.beat == BEAT_W'(bank));
+      ing_wr_req[bank] = ing_valid && ing_pair.valid[bank] && !ing_done_q[bank];
       mem_wr_req[bank] = mem_dbuf_wr_valid_i && (mem_dbuf_wr_i.beat == BEAT_W'(bank));
-      ing_wr_block[bank] = (rsp_rd_req[bank] && (rsp_dbuf_rd_slot_i == ing_head.slot)) ||
-                           (mem_rd_req[bank] && (mem_dbuf_rd_slot_i == ing_head.slot));
+      ing_wr_block[bank] = (rsp_rd_req[bank] && (rsp_dbuf_rd_slot_i == ing_head[bank].slot)) ||
+                           (mem_rd_req[bank] && (mem_dbuf_rd_slot_i == ing_head[bank].slot)) ||
+                           ((bank != 0) && ing_slot_shared);
       mem_wr_block[bank] = (rsp_rd_req[bank] && (rsp_dbuf_rd_slot_i == mem_dbuf_wr_i.slot)) ||
                            (mem_rd_req[bank] && (mem_dbuf_rd_slot_i == mem_dbuf_wr_i.slot));
       ing_wr_gnt[bank] = ing_wr_req[bank] && !ing_wr_block[bank];
       mem_wr_gnt[bank] = mem_wr_req[bank] && !mem_wr_block[bank];
       same_cycle[bank] = ing_wr_gnt[bank] && mem_wr_gnt[bank] &&
-                         (ing_head.slot == mem_dbuf_wr_i.slot);
+                         (ing_head[bank].slot == mem_dbuf_wr_i.slot);
       // Memory fills only bytes that neither the slot nor an inbound write in this cycle holds
       // A slot poisoned in this cycle counts as full already
       mem_fill[bank] = mem_dbuf_wr_i.byte_en & ~byte_valid[mem_dbuf_wr_i.slot][bank] &
                        ~{BE_W{trk_dbuf_poison_i[mem_dbuf_wr_i.slot]}} &
-                       ~(same_cycle[bank] ? ing_head.byte_en : '0);
+                       ~(same_cycle[bank] ? ing_head[bank].byte_en : '0);
       mem_fill_poison[bank] = mem_dbuf_wr_i.poison & filled_words(mem_fill[bank]);
     end
   end
 
   assign dbuf_mem_wr_ready_o = (mem_wr_gnt != '0);
-  assign ing_pop = (ing_wr_gnt != '0);
+
+  // Pop a pair once both of its beats are written
+  assign ing_pop = ing_valid && ((ing_wr_req & ~ing_wr_gnt) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_done_q <= '0;
+    end else if (ing_pop) begin
+      ing_done_q <= '0;
+    end else if (ing_wr_gnt != '0) begin
+      ing_done_q <= ing_done_q | ing_wr_gnt;
+    end
+  end
 
   // Note memory read errors per slot
   // A memory write that enables no byte marks the slot's read as failed. The line then goes to
@@ -183,7 +215,7 @@ module cha_data_buffer
     for (int unsigned slot = 0; slot < NUM_TRACKERS; slot++) begin
       for (int unsigned bank = 0; bank < BEATS; bank++) begin
         mem_hit[slot][bank] = mem_wr_gnt[bank] && (mem_dbuf_wr_i.slot == cha_trk_t'(slot));
-        ing_hit[slot][bank] = ing_wr_gnt[bank] && (ing_head.slot == cha_trk_t'(slot));
+        ing_hit[slot][bank] = ing_wr_gnt[bank] && (ing_head[bank].slot == cha_trk_t'(slot));
         state_en[slot][bank] = trk_dbuf_clear_i[slot] || trk_dbuf_poison_i[slot] ||
                                mem_hit[slot][bank] || ing_hit[slot][bank];
 
@@ -199,9 +231,9 @@ module cha_data_buffer
         end
 
         if (ing_hit[slot][bank]) begin
-          inbound_d[slot][bank] = inbound_d[slot][bank] | ing_head.byte_en;
+          inbound_d[slot][bank] = inbound_d[slot][bank] | ing_head[bank].byte_en;
           poison_d[slot][bank] =
-              merge_poison(poison_d[slot][bank], ing_head.poison, ing_head.byte_en);
+              merge_poison(poison_d[slot][bank], ing_head[bank].poison, ing_head[bank].byte_en);
         end
 
         if (trk_dbuf_clear_i[slot]) begin
@@ -242,9 +274,9 @@ module cha_data_buffer
         .rd_inbound_bytes_i(inbound_q[rd_slot[bank]][bank]),
         .rd_data_o         (bank_rd_data[bank]),
         .ing_wr_en_i       (ing_wr_gnt[bank]),
-        .ing_wr_slot_i     (ing_head.slot),
-        .ing_wr_bytes_i    (ing_head.byte_en),
-        .ing_wr_data_i     (ing_head.data),
+        .ing_wr_slot_i     (ing_head[bank].slot),
+        .ing_wr_bytes_i    (ing_head[bank].byte_en),
+        .ing_wr_data_i     (ing_head[bank].data),
         .mem_wr_en_i       (mem_wr_gnt[bank]),
         .mem_wr_slot_i     (mem_dbuf_wr_i.slot),
         .mem_wr_bytes_i    (mem_fill[bank]),
@@ -255,16 +287,15 @@ module cha_data_buffer
   // Report ingress writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dbuf_in_beat_valid_q_o <= 1'b0;
+      dbuf_in_beat_valid_q_o <= '0;
     end else begin
-      dbuf_in_beat_valid_q_o <= ing_pop;
+      dbuf_in_beat_valid_q_o <= ing_wr_gnt;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ing_pop) begin
-      dbuf_in_beat_slot_q_o <= ing_head.slot;
-      dbuf_in_beat_num_q_o  <= ing_head.beat;
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_report
+    always_ff @(posedge clk) begin
+      if (ing_wr_gnt[bank]) dbuf_in_beat_slot_q_o[bank] <= ing_head[bank].slot;
     end
   end
 

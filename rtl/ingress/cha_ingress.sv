@@ -31,8 +31,8 @@ module cha_ingress
     input  logic                                                    trk_ing_req_ready_c2_i,
     output logic                                                    ing_rsp_valid_q_o,
     output cha_ing_rsp_t                                            ing_rsp_q_o,
-    output logic                                                    ing_dbuf_wr_valid_q_o,
-    output cha_dbuf_wr_t                                            ing_dbuf_wr_q_o,
+    output logic              [        BEATS-1:0]                   ing_dbuf_wr_valid_q_o,
+    output cha_dbuf_wr_t      [        BEATS-1:0]                   ing_dbuf_wr_q_o,
     input  logic                                                    dbuf_ing_wr_ready_q_i,
     input  logic              [ NUM_TRACKERS-1:0]                   trk_ing_dat_expect_i,
     input  cha_port_t         [ NUM_TRACKERS-1:0]                   trk_ing_dat_port_i,
@@ -101,7 +101,7 @@ module cha_ingress
   logic                                          rsp_valid_q;
   cha_ing_rsp_t                                  rsp_q;
 
-  // Data holding registers and output
+  // Data holding registers and the two beat streams
   logic         [   NUM_PORTS-1:0]               dat_hold_valid_q;
   cha_dat_t     [   NUM_PORTS-1:0]               dat_hold_q;
   logic         [   NUM_PORTS-1:0]               dat_hold_pop;
@@ -112,17 +112,11 @@ module cha_ingress
   logic         [   NUM_PORTS-1:0]               dat_expected;
   logic         [   NUM_PORTS-1:0]               dat_candidate;
   logic         [   NUM_PORTS-1:0]               dat_gnt;
-  // The data and error winners are selected one-hot, so their indexes are not needed
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [      PORT_W-1:0]               dat_gnt_idx;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                          dat_gnt_valid;
+  logic         [       BEATS-1:0]               dat_gnt_valid;
+  logic                                          dat_room;
   logic                                          dat_load;
-  // verilator lint_off UNUSEDSIGNAL
-  cha_dat_t                                      dat_win;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                          dat_valid_q;
-  cha_dbuf_wr_t                                  dat_q;
+  logic         [       BEATS-1:0]               dat_valid_q;
+  cha_dbuf_wr_t [       BEATS-1:0]               dat_q;
 
   // Request check, applied to the head of each source
   function automatic logic line_in_window(cha_line_t line, cha_window_t window);
@@ -410,48 +404,73 @@ module cha_ingress
     end
   end
 
-  // Arbitrate data beats into the data buffer write register
-  assign dat_load = dat_gnt_valid && (!dat_valid_q || dbuf_ing_wr_ready_q_i);
+  // Arbitrate data beats into one write register per beat bank
+  // Each bank has its own round-robin over the ports whose held beat has that beat number, and
+  // both registers go to the data buffer as one pair.
+  logic [BEATS-1:0][NUM_PORTS-1:0] dat_bank_gnt;
 
-  cha_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_dat_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (dat_candidate & {NUM_PORTS{!dat_valid_q || dbuf_ing_wr_ready_q_i}}),
-      .advance_i  (dat_load),
-      .gnt_o      (dat_gnt),
-      .gnt_idx_o  (dat_gnt_idx),
-      .gnt_valid_o(dat_gnt_valid)
-  );
+  assign dat_room = (dat_valid_q == '0) || dbuf_ing_wr_ready_q_i;
+  assign dat_load = (dat_gnt_valid != '0) && dat_room;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dat_valid_q <= 1'b0;
-    end else if (dat_load) begin
-      dat_valid_q <= 1'b1;
-    end else if (dbuf_ing_wr_ready_q_i) begin
-      dat_valid_q <= 1'b0;
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_dat_bank
+    logic     [NUM_PORTS-1:0] bank_candidate;
+    // The winner is selected one-hot, so its index is not needed
+    // verilator lint_off UNUSEDSIGNAL
+    logic     [   PORT_W-1:0] bank_gnt_idx;
+    cha_dat_t                 bank_win;
+    // verilator lint_on UNUSEDSIGNAL
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+      assign bank_candidate[port] = dat_candidate[port] && dat_room
+          && (dat_hold_q[port].beat == BEAT_W'(bank));
+    end
+
+    cha_rr_arb #(
+        .N(NUM_PORTS)
+    ) u_dat_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req_i      (bank_candidate),
+        .advance_i  (dat_gnt_valid[bank]),
+        .gnt_o      (dat_bank_gnt[bank]),
+        .gnt_idx_o  (bank_gnt_idx),
+        .gnt_valid_o(dat_gnt_valid[bank])
+    );
+
+    cha_onehot_mux #(
+        .T(cha_dat_t),
+        .N(NUM_PORTS)
+    ) u_dat_mux (
+        .select_i(dat_bank_gnt[bank]),
+        .data_i  (dat_hold_q),
+        .data_o  (bank_win)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dat_valid_q[bank] <= 1'b0;
+      end else if (dat_load) begin
+        dat_valid_q[bank] <= dat_gnt_valid[bank];
+      end else if (dbuf_ing_wr_ready_q_i) begin
+        dat_valid_q[bank] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (dat_load && dat_gnt_valid[bank]) begin
+        dat_q[bank].slot <= bank_win.trk_id[TRK_W-1:0];
+        dat_q[bank].beat <= BEAT_W'(bank);
+        dat_q[bank].byte_en <= bank_win.byte_en;
+        dat_q[bank].poison <= bank_win.poison;
+        dat_q[bank].data <= bank_win.data;
+      end
     end
   end
 
-  cha_onehot_mux #(
-      .T(cha_dat_t),
-      .N(NUM_PORTS)
-  ) u_dat_mux (
-      .select_i(dat_gnt),
-      .data_i  (dat_hold_q),
-      .data_o  (dat_win)
-  );
-
-  always_ff @(posedge clk) begin
-    if (dat_load) begin
-      dat_q.slot <= dat_win.trk_id[TRK_W-1:0];
-      dat_q.beat <= dat_win.beat;
-      dat_q.byte_en <= dat_win.byte_en;
-      dat_q.poison <= dat_win.poison;
-      dat_q.data <= dat_win.data;
-    end
+  // A port holds one beat, so it wins in one bank at most
+  always_comb begin
+    dat_gnt = '0;
+    for (int unsigned bank = 0; bank < BEATS; bank++) dat_gnt = dat_gnt | dat_bank_gnt[bank];
   end
 
   assign ing_dbuf_wr_valid_q_o = dat_valid_q;

@@ -13,9 +13,8 @@ module cha_snoop_engine
     output cha_snp_t          [   NUM_PORTS-1:0] port_snp_o,
     input  logic                                 ing_snp_rsp_valid_q_i,
     input  cha_ing_rsp_t                         ing_snp_rsp_q_i,
-    input  logic                                 dbuf_snp_beat_valid_q_i,
-    input  cha_trk_t                             dbuf_snp_beat_slot_q_i,
-    input  logic              [      BEAT_W-1:0] dbuf_snp_beat_num_q_i,
+    input  logic              [       BEATS-1:0] dbuf_snp_beat_valid_q_i,
+    input  cha_trk_t          [       BEATS-1:0] dbuf_snp_beat_slot_q_i,
     output logic              [NUM_TRACKERS-1:0] snp_ing_dat_expect_o,
     output cha_port_t         [NUM_TRACKERS-1:0] snp_ing_dat_port_o,
     output logic              [NUM_TRACKERS-1:0] snp_trk_done_o,
@@ -133,7 +132,7 @@ module cha_snoop_engine
 
   for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_trk
     logic             start;
-    logic             beat_match;
+    logic [BEATS-1:0] beat_match;
     logic             seen_next;
     logic             data_next;
     logic [BEATS-1:0] beats_next;
@@ -162,8 +161,10 @@ module cha_snoop_engine
         && (ing_snp_rsp_q_i.trk == cha_trk_t'(trk))
         && out_valid_q[trk] && out_sent_q[trk]
         && (out_port_q[trk] == ing_snp_rsp_q_i.port) && !rsp_seen_q[trk];
-    assign beat_match = dbuf_snp_beat_valid_q_i && (dbuf_snp_beat_slot_q_i == cha_trk_t'(trk))
-        && out_valid_q[trk];
+    for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
+      assign beat_match[bank] = dbuf_snp_beat_valid_q_i[bank]
+          && (dbuf_snp_beat_slot_q_i[bank] == cha_trk_t'(trk)) && out_valid_q[trk];
+    end
     assign recall_out[trk] = out_valid_q[trk] && (out_port_q[trk] != cha_port_t'(HOST_PORT));
     assign lost[trk] = recall_out[trk] && port_failed_any[out_port_q[trk]];
 
@@ -171,8 +172,7 @@ module cha_snoop_engine
       seen_next = rsp_seen_q[trk] || rsp_match[trk];
       data_next = rsp_data_q[trk]
           || (rsp_match[trk] && (ing_snp_rsp_q_i.opcode == RSP_SNP_ACK_DATA));
-      beats_next = beat_seen_q[trk];
-      if (beat_match) beats_next[dbuf_snp_beat_num_q_i] = 1'b1;
+      beats_next = beat_seen_q[trk] | beat_match;
     end
 
     assign complete[trk] = out_valid_q[trk] && !lost[trk] && seen_next

@@ -151,8 +151,8 @@ module cha_top
   logic              trk_ing_req_ready_c2;
   logic              ing_rsp_valid_q;
   cha_ing_rsp_t      ing_rsp_q;
-  logic              ing_dbuf_wr_valid_q;
-  cha_dbuf_wr_t      ing_dbuf_wr_q;
+  logic [BEATS-1:0]  ing_dbuf_wr_valid_q;
+  cha_dbuf_wr_t [BEATS-1:0] ing_dbuf_wr_q;
   logic              dbuf_ing_wr_ready_q;
   logic [NUM_REGIONS-1:0] ing_rcm_idle;
   logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
@@ -237,9 +237,8 @@ module cha_top
                        | (port_dat_out_valid[NUM_REGIONS-1:0] & ~port_dat_out_ready[NUM_REGIONS-1:0]);
 
   // Data buffer
-  logic              dbuf_in_beat_valid_q;
-  cha_trk_t          dbuf_in_beat_slot_q;
-  logic [BEAT_W-1:0] dbuf_in_beat_num_q;
+  logic [BEATS-1:0]  dbuf_in_beat_valid_q;
+  cha_trk_t [BEATS-1:0] dbuf_in_beat_slot_q;
   logic              mem_dbuf_wr_valid;
   cha_dbuf_wr_t      mem_dbuf_wr;
   logic              dbuf_mem_wr_ready;
@@ -319,7 +318,6 @@ module cha_top
     .trk_ing_dat_port_o       (trk_ing_dat_port),
     .dbuf_trk_beat_valid_q_i  (dbuf_in_beat_valid_q),
     .dbuf_trk_beat_slot_q_i   (dbuf_in_beat_slot_q),
-    .dbuf_trk_beat_num_q_i    (dbuf_in_beat_num_q),
     .trk_dbuf_clear_o         (trk_dbuf_clear),
     .trk_dbuf_poison_o        (trk_dbuf_poison),
     .trk_sf_lkp_valid_c3_o    (trk_sf_lkp_valid_c3),
@@ -404,7 +402,6 @@ module cha_top
     .ing_snp_rsp_q_i       (ing_rsp_q),
     .dbuf_snp_beat_valid_q_i(dbuf_in_beat_valid_q),
     .dbuf_snp_beat_slot_q_i(dbuf_in_beat_slot_q),
-    .dbuf_snp_beat_num_q_i (dbuf_in_beat_num_q),
     .snp_ing_dat_expect_o  (snp_ing_dat_expect),
     .snp_ing_dat_port_o    (snp_ing_dat_port),
     .snp_trk_done_o        (snp_trk_done),
@@ -479,7 +476,6 @@ module cha_top
     .dbuf_mem_wr_ready_o     (dbuf_mem_wr_ready),
     .dbuf_in_beat_valid_q_o  (dbuf_in_beat_valid_q),
     .dbuf_in_beat_slot_q_o   (dbuf_in_beat_slot_q),
-    .dbuf_in_beat_num_q_o    (dbuf_in_beat_num_q),
     .rsp_dbuf_rd_valid_i     (rsp_dbuf_rd_valid),
     .rsp_dbuf_rd_slot_i      (rsp_dbuf_rd_slot),
     .rsp_dbuf_rd_beat_i      (rsp_dbuf_rd_beat),

@@ -19,9 +19,8 @@ module cha_tracker
   output cha_port_t    [NUM_TRACKERS-1:0] trk_ing_dat_port_o,
 
   // Data buffer
-  input  logic                        dbuf_trk_beat_valid_q_i,
-  input  cha_trk_t                    dbuf_trk_beat_slot_q_i,
-  input  logic     [      BEAT_W-1:0] dbuf_trk_beat_num_q_i,
+  input  logic     [       BEATS-1:0] dbuf_trk_beat_valid_q_i,
+  input  cha_trk_t [       BEATS-1:0] dbuf_trk_beat_slot_q_i,
   output logic     [NUM_TRACKERS-1:0] trk_dbuf_clear_o,
   output logic     [NUM_TRACKERS-1:0] trk_dbuf_poison_o,
 
@@ -561,6 +560,22 @@ module cha_tracker
   assign trk_sf_vic_free_valid_q_o = victim_free_valid_q;
   assign trk_sf_vic_free_slot_q_o  = victim_free_slot_q;
 
+  // Match inbound beats to entries
+  // The data buffer reports a slot in one bank at most in a cycle.
+  logic [NUM_TRACKERS-1:0][ BEATS-1:0] beat_hit;
+  logic [NUM_TRACKERS-1:0][BEAT_W-1:0] beat_hit_num;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      beat_hit_num[entry] = '0;
+      for (int unsigned bank = 0; bank < BEATS; bank++) begin
+        beat_hit[entry][bank] = dbuf_trk_beat_valid_q_i[bank] &&
+                                (dbuf_trk_beat_slot_q_i[bank] == cha_trk_t'(entry));
+        if (beat_hit[entry][bank]) beat_hit_num[entry] = BEAT_W'(bank);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
@@ -604,8 +619,8 @@ module cha_tracker
       .response_take_i(response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
       .response_kind_i(trk_rsp_cmd_o.kind),
       .data_sent_i(rsp_trk_dat_sent_q_i[entry]),
-      .beat_i(dbuf_trk_beat_valid_q_i && (dbuf_trk_beat_slot_q_i == cha_trk_t'(entry))),
-      .beat_num_i(dbuf_trk_beat_num_q_i),
+      .beat_i(beat_hit[entry] != '0),
+      .beat_num_i(beat_hit_num[entry]),
       .write_load_i(write_load[entry]),
       .write_done_i(mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))),
       .ack_i(ack_hit[entry]),

@@ -45,8 +45,8 @@ module cha_ingress_tb;
   logic                                                    trk_ing_req_ready_c2;
   logic                                                    ing_rsp_valid_q;
   cha_ing_rsp_t                                            ing_rsp_q;
-  logic                                                    ing_dbuf_wr_valid_q;
-  cha_dbuf_wr_t                                            ing_dbuf_wr_q;
+  logic              [        BEATS-1:0]                   ing_dbuf_wr_valid_q;
+  cha_dbuf_wr_t      [        BEATS-1:0]                   ing_dbuf_wr_q;
   logic                                                    dbuf_ing_wr_ready_q;
   logic              [ NUM_TRACKERS-1:0]                   trk_ing_dat_expect;
   cha_port_t         [ NUM_TRACKERS-1:0]                   trk_ing_dat_port;
@@ -119,6 +119,8 @@ module cha_ingress_tb;
   int           alloc_checks;
   int           host_takes;
   int           cycles_busy;
+  int           dat_beats_out;
+  int           dat_pairs_out;
 
   // The home's credit count as the specification defines it, and the requests it drops
   int           home_count     [NUM_REGIONS];
@@ -214,16 +216,27 @@ module cha_ingress_tb;
           check(ing_rsp_q == expected_rsp[port].pop_front(), "response payload");
         end
       end
-      if (ing_dbuf_wr_valid_q && dbuf_ing_wr_ready_q) begin
-        int port;
-        port = -1;
-        for (int candidate = 0; candidate < NUM_PORTS; candidate++) begin
-          if (expected_dat[candidate].size() != 0 && expected_dat[candidate][0] == ing_dbuf_wr_q) begin
-            port = candidate;
+      // Each beat of a pair must be the next one its port sent, so a port's order is kept
+      if ((ing_dbuf_wr_valid_q != '0) && dbuf_ing_wr_ready_q) begin
+        if (ing_dbuf_wr_valid_q == '1) dat_pairs_out++;
+        for (int bank = 0; bank < BEATS; bank++) begin
+          if (ing_dbuf_wr_valid_q[bank]) begin
+            int port;
+            port = -1;
+            for (int candidate = 0; candidate < NUM_PORTS; candidate++) begin
+              if (expected_dat[candidate].size() != 0 &&
+                  expected_dat[candidate][0] == ing_dbuf_wr_q[bank]) begin
+                port = candidate;
+              end
+            end
+            check(port >= 0, $sformatf(
+                  "stream %0d beat matches the head of one port's expected beats", bank));
+            check(int'(ing_dbuf_wr_q[bank].beat) == bank, $sformatf(
+                  "stream %0d carries beat %0d", bank, ing_dbuf_wr_q[bank].beat));
+            if (port >= 0) void'(expected_dat[port].pop_front());
+            dat_beats_out++;
           end
         end
-        check(port >= 0, "data beat matches the head of one port's expected beats");
-        if (port >= 0) void'(expected_dat[port].pop_front());
       end
       for (int lane = 0; lane < ING_ERR_LANES; lane++) begin
         if (ing_err_valid[lane]) begin
@@ -728,6 +741,87 @@ module cha_ingress_tb;
     dbuf_random = 1'b0;
   endtask
 
+  // Keep one port's data valid, beat after beat, until every beat is taken
+  task automatic send_dat_stream(int port, cha_dat_t beats[$]);
+    foreach (beats[index]) begin
+      port_dat_valid[port] = 1'b1;
+      port_dat[port] = beats[index];
+      @(negedge clk);
+      while (!port_dat_ready[port]) @(negedge clk);
+      @(posedge clk);
+      #1;
+    end
+    port_dat_valid[port] = 1'b0;
+  endtask
+
+  // Every port streams whole lines at once; the two streams carry two beats in most cycles
+  task automatic test_data_streams();
+    localparam int unsigned LINES = 24;
+    localparam real RATE_TARGET = 1.8;
+    int beats_before;
+    int pairs_before;
+    int start_cycle;
+    real rate;
+    $display("ingress: five ports stream %0d lines each into the two beat streams", LINES);
+    for (int region = 0; region < NUM_REGIONS; region++) begin
+      if (rcm_state[region] != REGION_ACTIVE) enable_region(region);
+    end
+    trk_ing_dat_expect = '0;
+    snp_ing_dat_expect = '0;
+    for (int slot = 0; slot < NUM_TRACKERS; slot++) begin
+      if (slot % 2 == 0) begin
+        trk_ing_dat_expect[slot] = 1'b1;
+        trk_ing_dat_port[slot]   = cha_port_t'((slot / 2) % NUM_PORTS);
+      end else begin
+        snp_ing_dat_expect[slot] = 1'b1;
+        snp_ing_dat_port[slot]   = cha_port_t'((slot / 2 + 2) % NUM_PORTS);
+      end
+    end
+    beats_before = dat_beats_out;
+    pairs_before = dat_pairs_out;
+    start_cycle = cycle;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cha_dat_t beats[$];
+      int slots[$];
+      for (int slot = 0; slot < NUM_TRACKERS; slot++) begin
+        if ((trk_ing_dat_expect[slot] && trk_ing_dat_port[slot] == cha_port_t'(port)) ||
+            (snp_ing_dat_expect[slot] && snp_ing_dat_port[slot] == cha_port_t'(port)))
+          slots.push_back(slot);
+      end
+      for (int line = 0; line < LINES; line++) begin
+        for (int beat_num = 0; beat_num < BEATS; beat_num++) begin
+          cha_dat_t beat;
+          beat = '0;
+          beat.trk_id = TXN_ID_W'(slots[line % slots.size()]);
+          beat.beat = BEAT_W'(beat_num);
+          beat.byte_en = BE_W'({$urandom(), $urandom()});
+          beat.poison = POISON_W'($urandom());
+          beat.data = DATA_W'({$urandom(), $urandom(), $urandom(), port});
+          beat.epoch = (port < NUM_REGIONS) ? rcm_epoch[port] : '0;
+          expected_dat[port].push_back('{slot: cha_trk_t'(beat.trk_id), beat: beat.beat,
+                                       byte_en: beat.byte_en, poison: beat.poison,
+                                       data: beat.data});
+          beats.push_back(beat);
+        end
+      end
+      fork
+        automatic int p = port;
+        automatic cha_dat_t line_beats[$] = beats;
+        send_dat_stream(p, line_beats);
+      join_none
+    end
+    wait fork;
+    wait_drained();
+    rate = real'(dat_beats_out - beats_before) / real'(cycle - start_cycle);
+    $display("ingress: %0d beats in %0d cycles (%0.2f a cycle), %0d pairs with two beats",
+             dat_beats_out - beats_before, cycle - start_cycle, rate,
+             dat_pairs_out - pairs_before);
+    check(dat_beats_out - beats_before == NUM_PORTS * 2 * LINES, "every streamed beat arrived");
+    check(rate >= RATE_TARGET, $sformatf("at least %0.1f beats a cycle", RATE_TARGET));
+    trk_ing_dat_expect = '0;
+    snp_ing_dat_expect = '0;
+  endtask
+
   // Responses and data beats with a stale epoch are dropped, counted and logged
   task automatic test_stale_messages();
     int stale_before;
@@ -1206,6 +1300,8 @@ module cha_ingress_tb;
     trk_ing_no_requester = '0;
     host_takes = 0;
     cycles_busy = 0;
+    dat_beats_out = 0;
+    dat_pairs_out = 0;
     for (int port = 0; port < NUM_PORTS; port++) taken_per_port[port] = 0;
     for (int region = 0; region < NUM_REGIONS; region++) begin
       credits_seen[region] = 0;
@@ -1229,6 +1325,7 @@ module cha_ingress_tb;
     test_region_drops();
     test_responses();
     test_data();
+    test_data_streams();
     test_stale_messages();
     test_mixed();
     test_txn_table();
