@@ -447,6 +447,31 @@ module cha_tracker
   logic [NUM_TRACKERS-1:0] write_load;
   logic                    write_take_unused;
   logic                    write_inject_unused;
+  logic [NUM_TRACKERS-1:0] write_walk;
+  logic [NUM_TRACKERS-1:0] write_pick_req;
+  logic                    write_shared;
+  logic                    write_walk_turn_q;
+
+  // Share the writeback buffer between walk copies and the others
+  // While both kinds wait, they take turns, because a dirty drain under load is bound by W and
+  // would otherwise take most of it from the running regions.
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      write_walk[entry] = entry_q[entry].walk;
+    end
+  end
+
+  assign write_shared = ((write_req & write_walk) != '0) && ((write_req & ~write_walk) != '0);
+  assign write_pick_req = !write_shared ? write_req :
+                          (write_walk_turn_q ? (write_req & write_walk) : (write_req & ~write_walk));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_walk_turn_q <= 1'b0;
+    end else if (write_load != '0) begin
+      write_walk_turn_q <= ((write_load & write_walk) == '0);
+    end
+  end
 
   cha_tracker_issue #(
     .N   (NUM_TRACKERS),
@@ -455,7 +480,7 @@ module cha_tracker
   ) u_write_issue (
     .clk           (clk),
     .rst_n         (rst_n),
-    .req_i         (write_req),
+    .req_i         (write_pick_req),
     .payload_i     (write_payload),
     .inject_valid_i(1'b0),
     .inject_i      ('0),
