@@ -735,6 +735,7 @@ module cha_tb;
   `include "cha_tb_tests_victims.svh"
   `include "cha_tb_cases.svh"
   `include "cha_tb_tests_coverage.svh"
+  `include "cha_tb_tests_dbuf.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection, watchdog and verdict
@@ -802,6 +803,8 @@ module cha_tb;
       "fail_read_own_at_port": test_fail_read_own_at_port();
       "dbuf_bank_share": test_dbuf_bank_share();
       "dbuf_same_cycle_merge": test_dbuf_same_cycle_merge();
+      "dbuf_read_contest": test_dbuf_read_contest();
+      "dbuf_two_streams": test_dbuf_two_streams();
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
       "error_answers": test_error_answers();
