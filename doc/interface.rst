@@ -1827,15 +1827,16 @@ Write bandwidth of a loaded drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A drain of 2,048 dirty lines writes 4,096 beats to memory, and each of them also
-enters the home once on the region's data channel. The other regions' own
-writes need W beats and inbound data beats too. Let the others write ``w`` W
-beats per cycle when no drain runs, and send ``k`` inbound data beats for each W
-beat (``k`` exceeds 1 where a line's recall data and write data both enter, as
-for a write-partial to a line the writer holds dirty). If they keep 60% of their
-throughput, a drain within 6,000 cycles needs ``0.683 + 0.6 w`` W beats per cycle
-and ``0.683 + 0.6 k w`` inbound beats per cycle. The memory port and the inbound
-data path each carry one beat per cycle, so the drain cannot end before the
-larger of two bounds, whatever the order of the writes:
+enters the home once on the region's data channel. The other regions' own writes
+need W beats and inbound data beats too. Let the others write ``w`` W beats per
+cycle when no drain runs, and send ``k`` inbound data beats for each W beat (``k``
+exceeds 1 where a line's recall data and write data both enter, as for a
+write-partial to a line the writer holds dirty, and never exceeds 2). If they keep
+60% of their throughput, a drain within 6,000 cycles needs ``0.683 + 0.6 w`` W beats
+per cycle and ``0.683 + 0.6 k w`` inbound beats per cycle. The memory port carries
+one beat per cycle, the home takes two inbound beats per cycle (one of each beat
+number) and a region's data channel carries one. The drain therefore cannot end
+before the largest of three bounds, whatever the order of the writes:
 
 .. list-table::
    :header-rows: 1
@@ -1847,33 +1848,36 @@ larger of two bounds, whatever the order of the writes:
    * - W, one beat a cycle
      - ``4096 / (1 - 0.6 w)``
      - ``w`` is at most 0.528
-   * - inbound data, one beat a cycle
-     - ``4096 / (1 - 0.6 k w)``
-     - ``k w`` is at most 0.528
+   * - inbound data, two beats a cycle
+     - ``4096 / (2 - 0.6 k w)``
+     - ``k w`` is at most 2.195
+   * - the draining region's data channel, one beat a cycle
+     - 4,096
+     - always
 
-``make test`` reports ``w`` and the W bound from ``drain_loaded`` and
-``drain_loaded_stress``.
+With ``k`` at most 2 and ``w`` at most 1, the inbound bound never exceeds the W
+bound, so W is the binding limit. ``make test`` reports ``w`` and the W bound from
+``drain_loaded`` and ``drain_loaded_stress``.
 
-At the workload that the test plan fixes for ``drain_loaded``, ``w`` is 0.697
-beats a cycle and ``k`` is 1.13 (``make sim TEST=drain_loaded SEED=1``, ``k``
-counted at the data buffer's inbound port over the unloaded phase). A drain of
-6,000 cycles takes 4,096 / 6,000 = 0.683 of the W beats and leaves 0.317 beats a
-cycle for the others, while at 60% of their throughput they write
-0.6 x 0.697 = 0.418 W beats and send 0.6 x 1.13 x 0.697 = 0.472 inbound beats a
-cycle. The W bound is 4,096 / (1 - 0.418) = 7,041 cycles and the inbound bound
-4,096 / (1 - 0.472) = 7,760 cycles, so both targets cannot hold together at this
-workload, and the inbound bound is the binding one. Priority on W for the
-drain's writebacks does not change this. It can only move the others' writes
-past the end of the drain, and at most 128 beats can wait there (the 16 lines of
-the writeback buffer and the 48 tracker entries that requests may hold), against
-the 6,000 x (0.683 + 0.418 - 1) = 605 W beats and 929 inbound beats by which the
-demands exceed one beat a cycle. The design therefore gives W no priority for
-the drain, and the 6,000-cycle target is missed under load with the inbound
-bound of 7,760 cycles as its reason.
+At the workload that the test plan fixes for ``drain_loaded``, ``w`` is 0.712
+beats a cycle (``make sim TEST=drain_loaded SEED=1``, counted over the unloaded
+phase). A drain of 6,000 cycles takes 4,096 / 6,000 = 0.683 of the W beats and
+leaves 0.317 beats a cycle for the others, while at 60% of their throughput they
+write 0.6 x 0.712 = 0.427 W beats a cycle. The W bound is 4,096 / (1 - 0.427) =
+7,153 cycles, so both targets cannot hold together at this workload. Priority on
+W for the drain's writebacks does not change this. It can only move the others'
+writes past the end of the drain, and at most 128 beats can wait there (the 16
+lines of the writeback buffer and the 48 tracker entries that requests may hold),
+against the 6,000 x (0.683 + 0.427 - 1) = 660 W beats by which the demands exceed
+one beat a cycle. The design therefore gives W no priority for the drain, and the
+6,000-cycle target is missed under load with the W bound as its reason.
 
-The home's own aim is to keep W busy through the drain, so that the drain ends
-near the bound. ``drain_loaded`` reports the fraction of the drain's cycles in
-which W carries a beat. The design aims at 95%.
+The home's own aim is to keep W busy through the drain and to leave the running
+regions their share of it. ``drain_loaded`` reports the fraction of the drain's
+cycles in which W carries a beat, and the design aims at 95%. While the drain's
+writebacks and the others' writebacks both wait for the memory port, they take
+turns, so the drain ends above the W bound and the running regions keep more than
+60% of their throughput.
 
 A drain of clean lines needs neither bandwidth. Under load it is limited by the
 snoop filter's one lookup a cycle instead, which it shares with the running

@@ -32,7 +32,7 @@ Units
      - Job
    * - Ingress
      - ``cha_ingress``
-     - Port registers, region credit FIFOs, credit counts and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses and data
+     - Port registers, region credit FIFOs, credit counts and credit return, isolation gates, epoch, window, instance and opcode checks, round-robin over the five request sources, steering of inbound responses, two inbound data streams (one per beat number)
    * - Tracker
      - ``cha_tracker``
      - 64 entries in one pool for requests, walk transactions and victims, the victim-start queue, the same-line CAM, per-line wait lists, lookup scheduling, per-entry state and action schedulers
@@ -116,14 +116,22 @@ cycle, go to the tracker (``RSP_ACK``) and to the snoop engine (``RSP_SNP_ACK``,
 ``RSP_SNP_ACK_DATA``). Both always accept. Each checks that the named tracker
 expects the response from that port and reports a protocol error otherwise.
 
-Inbound data beats are written to the data buffer by the ingress
-(``ing_dbuf_wr_valid_q``, ``ing_dbuf_wr_q``, ``dbuf_ing_wr_ready_q``). The ingress
-forwards a beat only if ``trk_ing_dat_expect[slot]`` with ``trk_ing_dat_port[slot]``
-(requester data after a data request) or ``snp_ing_dat_expect[slot]`` with
-``snp_ing_dat_port[slot]`` (snoop or recall data) names the sending port. Other
-beats are dropped and logged as unexpected data. The data buffer reports every
-inbound beat written on ``dbuf_in_beat_valid_q``, ``dbuf_in_beat_slot_q`` and
-``dbuf_in_beat_num_q``, which the tracker and the snoop engine count.
+Inbound data beats are written to the data buffer by the ingress on two
+streams, one per beat number (``ing_dbuf_wr_valid_q[beat]``, ``ing_dbuf_wr_q[beat]``
+and one ``dbuf_ing_wr_ready_q`` for both). The ingress forwards a beat only if
+``trk_ing_dat_expect[slot]`` with ``trk_ing_dat_port[slot]`` (requester data after a
+data request) or ``snp_ing_dat_expect[slot]`` with ``snp_ing_dat_port[slot]`` (snoop
+or recall data) names the sending port. Other beats are dropped and logged as
+unexpected data. Each port holds one beat in its input register, and each stream
+picks round-robin among the ports whose held beat has its beat number, so two
+beats from different ports can leave the ingress in one cycle. The two winners
+load one register pair, which the data buffer takes as a whole.
+
+The data buffer reports every inbound beat written, per bank, on
+``dbuf_in_beat_valid_q[beat]`` and ``dbuf_in_beat_slot_q[beat]``. The tracker and
+the snoop engine count the beats of each slot from both banks. The data buffer
+never reports one slot in both banks in the same cycle (see Data buffer
+organization).
 
 Tracker and snoop filter
 ------------------------
@@ -430,12 +438,24 @@ per beat. The flops hold 4,800 bits, against 4,672 when a byte-valid mask stood
 in place of the inbound mask and full bit. ``trk_dbuf_clear`` clears all of a
 slot's state.
 
-Ingress beats still pass through a two-entry FIFO. In every cycle the head of
-the FIFO is written to the inbound RAM of its beat's bank and the memory beat to
-the memory RAM of its beat's bank. A write is held for one cycle only when a
-reader asks for the same slot and beat in that cycle, because the macros return
-undefined data for a read of the word being written. The hold is rare, because
-a slot is normally read only after its data has arrived.
+The ingress pairs wait in a FIFO of two pairs. In every cycle each beat of the
+head pair is written to the inbound RAM of its bank, and the memory beat to the
+memory RAM of its bank. The pair leaves the FIFO when both of its beats are
+written, and a beat already written is marked so that it is not written again.
+The next pair therefore never overtakes the head, and each port's beats land in
+the order the port sent them. A write is held for a cycle in two cases:
+
+* A reader asks for the same slot and beat in that cycle, because the macros
+  return undefined data for a read of the word being written. This holds a memory
+  write or an inbound write.
+* Both beats of the head pair name the same slot and beat 0 is not yet written.
+  Beat 1 then waits for the next cycle, so that the tracker and the snoop engine
+  see at most one beat of a slot per cycle.
+
+Neither case occurs in normal operation. The tracker reads a slot only after the
+beats and the memory read it waits for have been reported, and a slot expects
+data from one port at a time, so both holds are safety interlocks. The data buffer
+unit testbench reaches them by driving the ports directly.
 
 Memory data fills only the bytes that are neither valid in the slot nor written
 by an inbound write to the same slot and beat in the same cycle, and none of a
@@ -455,6 +475,9 @@ line's beat 0 in the cycle after, so while it streams it holds each bank every
 second cycle. A response read that loses therefore gets the bank in the next
 cycle, and then the two readers are in opposite banks until the response
 reader's next line starts. A response read waits at most one cycle per line.
+The two readers can meet only in bank 0. A response read of beat 1 follows its
+beat 0, which was granted in the cycle before, while the copy reads bank 0 in the
+cycle before each of its beat 1 reads.
 Alternating wins would cost the copy a cycle whenever a response line starts in
 its phase after a gap, which keeps the copy near 0.86 reads a cycle with
 response lines spaced by one idle cycle.
@@ -462,8 +485,8 @@ response lines spaced by one idle cycle.
 Read data returns one cycle after the read. The inbound, full and poison bits
 are captured in the read cycle, and the bytes are chosen after the RAM outputs.
 
-The table gives the accesses per cycle with R at its 90% target and one inbound
-beat a cycle, the most the ingress delivers.
+The table gives the accesses per cycle with R at its 90% target and two inbound
+beats a cycle, the most the ingress delivers.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +499,7 @@ beat a cycle, the most the ingress delivers.
      - 0.9 (one per R beat)
      - one write port per bank in the memory RAMs, never shared
    * - inbound writes
-     - 1
+     - up to 2 (one per bank)
      - one write port per bank in the inbound RAMs, never shared
    * - copy reads for W
      - up to 1 (one per W beat)
@@ -490,50 +513,39 @@ beat a cycle, the most the ingress delivers.
 
 With one RAM per beat, each bank's one write port took half of both writers'
 beats, 0.95 writes a cycle at these rates, and every cycle in which both writers
-had a beat for the same bank cost one of them a cycle. In the loaded dirty drain
-that cost fell on the inbound stream (below).
+had a beat for the same bank cost one of them a cycle.
 
-Limit of the inbound stream
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Inbound streams in a loaded drain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The recall data of a drain and the other regions' write data enter the data
-buffer by the ingress's single data stream, one beat a cycle. The counts below
-were taken at the data buffer's ports in ``make sim TEST=drain_loaded SEED=1``.
+In a loaded dirty drain the draining region sends recall data at up to one beat
+a cycle, and the running regions send their write data beside it. A single
+inbound stream of one beat a cycle set the drain at about 9,700 cycles, with W
+carrying a beat in 94% of them. With one stream per beat number the ingress
+delivers two beats a cycle, more than the drain's one beat and the running
+regions' write data together, so W becomes the limit, as the interface
+specification shows under Write bandwidth of a loaded drain. The figures below come from
+``make sim TEST=drain_loaded SEED=1``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
-   * - Count
-     - Unloaded (6,000 cycles)
-     - Dirty drain (9,666 cycles)
-   * - inbound beats written
-     - 4,721 (0.79 a cycle)
-     - 9,662 (1.00 a cycle)
-   * - cycles the inbound head waited
-     - 0
-     - 0
+   * - Count during the drain
+     - Value
+   * - drain
+     - 7,798 cycles
    * - W beats
-     - 4,183 (0.70 a cycle)
-     - 9,080 (0.94 a cycle)
+     - 7,788 (0.999 a cycle)
+   * - cycles with two inbound writes
+     - 2,985
+   * - writes held by a read, pair beats held for a shared slot
+     - 0, 0
 
-The running regions send 1.13 inbound beats for each W beat (4,721 against
-4,183), because a write-partial to a line that the region itself holds dirty
-recalls the line first, so the recall data and the write data both enter and
-memory gets one line. While the inbound stream is full, a drain that takes ``T``
-cycles with the others writing ``o`` W beats in that time satisfies
-``T = 4,096 + 1.13 o``, and W carries a beat in ``(4,096 + o) / T`` of the
-cycles. In the drain above the others wrote 4,984 W beats (0.52 a cycle) from
-5,566 inbound beats, so W carried a beat in 94% of the cycles. The data buffer
-no longer holds the stream back, and the drain is set by the drain's share of
-the inbound stream. That share comes from the ingress's round-robin over the
-ports with beats waiting, and it leaves the others 72% of their throughput,
-well above the 60% they need. Priority for recall data on the inbound stream
-would bring the drain toward the inbound bound of 7,760 cycles (the interface
-specification, under Write bandwidth of a loaded drain). A second ingress data
-stream, one per beat number, would raise the stream to two beats a cycle. The
-inbound RAMs already have a write port per beat, but the data buffer's port
-toward the ingress would need a second write interface.
+Once W is the limit, the share of W between the drain and the running regions is
+set where copies enter the writeback buffer. The tracker alternates walk copies
+and other copies while both wait (see The drain budget), so the drain takes about
+half of W when the others have writes waiting.
 
 Tracker and response unit
 -------------------------
@@ -694,16 +706,19 @@ walk's checker asserts that a paced walk starts no two set reads or spawns in
 one cycle or in two cycles in a row, and that it starts one in the cycle after
 a gap whenever it has a line to spawn and room for it.
 
-With dirty lines, each recall waits for its data on the single stream that the
-ingress writes into the data buffer, which the others' writes also use, and
-each line needs two W beats. The drain is then set by that stream and by W
-rather than by lookup slots. The walk starts about 0.27 set reads or spawns a
-cycle (2,560 in the 9,659 cycles of ``drain_loaded``, seed 1), well below the
-paced rate, and its in-flight limit sets how many recalls wait for the stream.
-The write bandwidth that both loaded targets need together is given in the
-interface specification, under Write bandwidth of a loaded drain. For
-``drain_loaded`` the table also gives the fraction of the drain's cycles in which
-W carried a beat, from the test's own count of W beats.
+With dirty lines each line needs two W beats, and under load the drain is set by
+W rather than by lookup slots. The walk starts about 0.33 set reads or spawns a
+cycle (2,560 in the 7,798 cycles of ``drain_loaded``, seed 1), well below the
+paced rate, and its in-flight limit sets how many recalls wait for their copies.
+The tracker issues copies to the writeback buffer in turns while both walk
+transactions and other transactions have one waiting: a walk copy, then another,
+and so on. With plain round-robin over the entries the walk's copies took most of
+W, the drain ended at 7,356 cycles (seed 1), and the running regions kept 59.9%
+to 61.3% of their throughput, below 60% in ``drain_loaded_stress``. The write
+bandwidth that both loaded targets need together is given in the interface
+specification, under Write bandwidth of a loaded drain. For ``drain_loaded`` the
+table also gives the fraction of the drain's cycles in which W carried a beat,
+from the test's own count of W beats.
 
 The following figures were measured with ``make sim TEST=<test> SEED=<seed>``
 at the reset settings. ``make test`` runs seed 1 of each test and seeds 2 and 3

@@ -248,7 +248,19 @@ Features
      - listed
    * - Data buffer merge
      - ``dbuf_same_cycle_merge``
-     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders. The data buffer's checker covers the same-cycle write in each bank, a write held by a read of its slot and beat, and a read contest in each bank.
+     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders. The data buffer's checker covers the same-cycle write in each bank.
+     - listed
+   * - Data buffer readers and writers
+     - ``dbuf_read_contest``
+     - 16 groups of 8 host reads, 0 to 3 cycles apart, of lines region 0 holds dirty, so the copy of the recalled line to memory and the host's data read the same slot at once; then 4,000 cycles of host reads beside region writebacks. The host gets the region's line, every read matches the reference model and memory matches the shadow. The data buffer checker's count of read contests in bank 0 must grow in both phases, and the count in bank 1 is reported. A read contest in bank 1 and a write held by a read cannot occur at the top level (the microarchitecture guide, under Data buffer organization), so only ``unit:cha_data_buffer_tb`` reaches them
+     - listed
+   * -
+     - ``dbuf_two_streams``
+     - all four regions and the host write back their own lines at full rate for 6,000 cycles, 20% of region requests write-partial, so that beats of both beat numbers from different ports wait at the ingress together. The data buffer checker's count of cycles with two inbound writes must be non-zero, and every read matches the reference model
+     - listed
+   * -
+     - ``unit:cha_data_buffer_tb``
+     - 20,000 cycles of random inbound pairs, memory writes (1 in 50 a read error), response reads, copy reads of beat 0 then beat 1, clears and poison marks on four slots. Every read is compared with a model of the byte ranking, poison and read error rules written from the interface specification (Memory errors and poison) and the microarchitecture guide (Data buffer organization), and every inbound beat report with the beats sent to its bank. The test fails unless a write is held by a read in each bank, the readers contest each bank, two inbound beats are written in one cycle and a pair names one slot in both banks
      - listed
    * - Writeback buffer merge
      - ``wb_merge``
