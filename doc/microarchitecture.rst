@@ -452,9 +452,9 @@ the order the port sent them. A write is held for a cycle in two cases:
   Beat 1 then waits for the next cycle, so that the tracker and the snoop engine
   see at most one beat of a slot per cycle.
 
-Neither case occurs in normal operation. The tracker reads a slot only after the
-beats and the memory read it waits for have been reported, and a slot expects
-data from one port at a time, so both holds are safety interlocks. The data buffer
+Neither case arises from the design's own flows. The tracker reads a slot only
+after the beats and the memory read it waits for have been reported, and a slot
+expects data from one port at a time, so both holds are safety interlocks. The data buffer
 unit testbench reaches them by driving the ports directly.
 
 Memory data fills only the bytes that are neither valid in the slot nor written
@@ -524,8 +524,8 @@ inbound stream of one beat a cycle set the drain at about 9,700 cycles, with W
 carrying a beat in 94% of them. With one stream per beat number the ingress
 delivers two beats a cycle, more than the drain's one beat and the running
 regions' write data together, so W becomes the limit, as the interface
-specification shows under Write bandwidth of a loaded drain. The figures below come from
-``make sim TEST=drain_loaded SEED=1``.
+specification shows under Write bandwidth of a loaded drain. The figures below
+come from ``make sim TEST=drain_loaded SEED=1``.
 
 .. list-table::
    :header-rows: 1
@@ -688,7 +688,8 @@ short gaps between the other sources' lookups. A walk that also fills those gaps
 takes well over half of the slots: with a hold of one cycle, ``drain_loaded_clean``
 (seed 1) drained in 4,459 cycles, the walk took 0.57 of the slots and the running
 regions kept only 61%. A hold of 4 cycles gave 5,080 cycles and 71%, and holds
-of 8 and 16 cycles gave the seed 1 figures in the table below.
+of 8 and 16 cycles gave 5,171 cycles and 63.5% to 64.9%, measured before the two
+inbound streams.
 
 A set read that the filter has not yet taken stays valid, and no spawn starts
 beside it. While fewer than ``ROW_AHEAD`` (2)
@@ -699,7 +700,7 @@ above.
 Pacing counts the walk's starts, not its slots in the filter. A spawned lookup
 reaches the filter two or more cycles after its spawn, so a set read and a
 spawned lookup can still take two slots in a row, but over a drain the walk
-takes half of the slots (2,560 of the 5,171 cycles of ``drain_loaded_clean``,
+takes half of the slots (2,560 of the 5,169 cycles of ``drain_loaded_clean``,
 seed 1). A loaded clean drain therefore takes about 2 x 2,560 = 5,120 cycles,
 and the running regions get the other half of the lookups. The
 walk's checker asserts that a paced walk starts no two set reads or spawns in
@@ -751,46 +752,46 @@ regions 1, 2 and 3 during the drain.
      - within 6,000 cycles
    * - ``drain_loaded_clean``
      - 1
-     - 5,171
-     - 64.9%, 63.5%, 63.7%
+     - 5,169
+     - 63.1%, 64.3%, 63.9%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 2
-     - 5,174
-     - 64.1%, 64.9%, 63.8%
+     - 5,167
+     - 62.9%, 63.3%, 62.5%
      - 6,000 cycles and 60%
    * - ``drain_loaded_clean``
      - 3
-     - 5,175
-     - 62.8%, 63.3%, 64.1%
+     - 5,158
+     - 62.2%, 62.6%, 62.8%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 1
-     - 9,659 (missed), W 93.9%, W bound 7,041
-     - 71.8%, 72.2%, 73.3%
+     - 7,798 (missed), W 99.87%, W bound 7,153
+     - 66.0%, 66.2%, 66.1%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 2
-     - 9,511 (missed), W 94.4%, W bound 7,017
-     - 72.4%, 71.4%, 72.4%
+     - 7,883 (missed), W 99.98%, W bound 7,047
+     - 65.3%, 65.9%, 66.2%
      - 6,000 cycles and 60%
    * - ``drain_loaded``
      - 3
-     - 9,895 (missed), W 93.5%, W bound 7,068
-     - 71.8%, 71.7%, 71.8%
+     - 7,860 (missed), W 99.92%, W bound 6,998
+     - 65.3%, 64.9%, 65.0%
      - 6,000 cycles and 60%
    * - ``drain_loaded_stress``
      - 1
-     - 9,497 (bound 7,441)
-     - 75.8%, 75.7%, 75.8%
+     - 8,227 (bound 7,623)
+     - 65.4%, 65.4%, 65.3%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 2
-     - 9,534 (bound 7,509)
-     - 75.4%, 75.2%, 75.2%
+     - 8,228 (bound 7,451)
+     - 67.1%, 67.1%, 67.0%
      - 60%, drain reported against its bound
    * - ``drain_loaded_stress``
      - 3
-     - 9,501 (bound 7,500)
-     - 75.3%, 75.3%, 74.9%
+     - 8,227 (bound 7,718)
+     - 64.4%, 64.4%, 64.3%
      - 60%, drain reported against its bound
