@@ -210,6 +210,14 @@ Features
      - ``credit_overrun_active``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``
      - a region sends four requests beyond its credits while active, while quiescing with the walk running (after spending its eight held credits), and after a re-enable in mid-traffic that follows a quiesce with three credits spent; the host and the other regions run traffic throughout. Each request without a credit is dropped and never answered, and the error log holds exactly one ``ERR_NO_CREDIT`` record for it with the region's port, the request's address and its ``txn_id``. ``DROP_CREDIT`` and ``CREDIT_COUNT`` read back the model's counts at quiet points (8 when idle and active, 0 after the quiescing region spent its credits, 5 while isolated with three spent, 8 again after the re-enable), every other request completes against the reference model, the drain completes and no line stays owned
      - listed
+   * -
+     - ``credit_drop_refill_owed``
+     - software quiesces region 0 in the register write after its enable, so most of the enable pulses are never sent, while the region sends twelve read-owns from the first cycle of its epoch without waiting for a pulse. The first eight enter the FIFO on the count loaded at the enable and the last four are dropped, logged as ``ERR_NO_CREDIT`` and never answered. The test fails unless a pulse was still owed at the drops. No pulse follows the quiesce command, ``CREDIT_COUNT`` reads 0 once the region is isolated, and after the next enable exactly eight pulses arrive and the count reads 8. The checks that assume a region keeps to its own credits are switched off while it breaks the rule.
+     - listed
+   * -
+     - ``credit_count_failed``
+     - region 0 fails by a recall timeout while three of its requests wait in its FIFO behind trackers held by host reads on a closed AR. ``CREDIT_COUNT`` must read 5 before the failure, and 0 at the failure, every 25 cycles while the held reads drain and after the scrub, with no pulse sent. After the scrub the enable loads 8 and sends exactly eight pulses.
+     - listed
    * - Ordering on one line
      - ``conflicted_no_lookup``, ``hot_lines``, ``case_two_ports_one_line``
      - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line
@@ -230,6 +238,14 @@ Features
      - ``victim_fifo_wait``, ``case_victim_writeback``, ``case_victim_writeback_small``
      - allocation FIFO with 24 or more entries, shown by every general tracker waiting for a slot while the victim answers are held; victim whose owner is writing it back, in both orders, at the product and the formal size
      - listed
+   * -
+     - ``victim_start_queue_full``
+     - every victim slot holds a snoop or recall whose answer is held, with the owners spread over all five ports, 24 allocations wait for slots and host reads on a closed AR take the other trackers. The held answers are released together and the answers to the new victims are held again, so the requests reach ``REQUEST_LIMIT``, 16 victims run and 8 wait in the victim-start queue, the most the reserve allows. The depth is read inside the tracker, and the test fails unless it reaches 8 and never passes it.
+     - listed
+   * -
+     - ``victim_bound_worst``
+     - the victim bound's worst case under its conditions: region 0 owns 24 full sets dirty, the host reads every one of those lines up to the request limit against a 60-cycle memory, and region 1 allocates 96 lines into the same sets, with the host and both regions taking one transfer in five cycles and answering after 16. The victim wait checker times the start wait, run time, slot hold time and request wait inside the home and fails the test past 1,001, 1,000, 2,001 and 6,003 cycles. The victim is chosen inside the filter, so the test cannot make each victim the line with the latest decided transaction, hold that transaction's read for a write of its line, or fill the writeback buffer ahead of the victim's copy.
+     - listed (known issue)
    * - Back-to-back lookups of one set
      - ``case_model_victim_forward``, ``case_model_same_line_back_to_back``
      - same-set lookups in consecutive cycles, with a victim from the first; same-line requests in consecutive cycles
@@ -248,7 +264,19 @@ Features
      - listed
    * - Data buffer merge
      - ``dbuf_same_cycle_merge``
-     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders. The data buffer's checker covers the same-cycle write in each bank, a write held by a read of its slot and beat, and a read contest in each bank.
+     - a host read of a line a region owns dirty, with the recall answer delay swept from 40 to 80 cycles against memory latencies of 56, 60 and 64 cycles, so that recall data and the R beat of the same beat arrive in one cycle; RPOISON on the parallel read in every second iteration never shows through the region's full line; memory ends with the dirty line. A region writeback with byte enables races a host read of the line at offsets of -6 to 6 cycles, in both orders. The data buffer's checker covers the same-cycle write in each bank.
+     - listed
+   * - Data buffer readers and writers
+     - ``dbuf_read_contest``
+     - 16 groups of 8 host reads, 0 to 3 cycles apart, of lines region 0 holds dirty, so the copy of the recalled line to memory and the host's data read the same slot at once; then 4,000 cycles of host reads beside region writebacks. The host gets the region's line, every read matches the reference model and memory matches the shadow. The data buffer checker's count of read contests in bank 0 must grow in both phases, and the count in bank 1 is reported. A read contest in bank 1 and a write held by a read cannot occur at the top level (the microarchitecture guide, under Data buffer organization), so only ``unit:cha_data_buffer_tb`` reaches them
+     - listed
+   * -
+     - ``dbuf_two_streams``
+     - all four regions and the host write back their own lines at full rate for 6,000 cycles, 20% of region requests write-partial, so that beats of both beat numbers from different ports wait at the ingress together. The data buffer checker's count of cycles with two inbound writes must be non-zero, and every read matches the reference model
+     - listed
+   * -
+     - ``unit:cha_data_buffer_tb``
+     - 20,000 cycles of random inbound pairs, memory writes (1 in 50 a read error), response reads, copy reads of beat 0 then beat 1, clears and poison marks on four slots. Every read is compared with a model of the byte ranking, poison and read error rules written from the interface specification (Memory errors and poison) and the microarchitecture guide (Data buffer organization), and every inbound beat report with the beats sent to its bank. The test fails unless a write is held by a read in each bank, the readers contest each bank, two inbound beats are written in one cycle and a pair names one slot in both banks
      - listed
    * - Writeback buffer merge
      - ``wb_merge``
@@ -309,6 +337,10 @@ Features
    * -
      - ``fail_read_own_at_port``
      - a region fails while the data of its read-own of a host-Modified line and of a clean line waits at its port with ready low; the host reads both back with their data and no poison; expiry measured from the data presentation
+     - listed
+   * -
+     - ``fail_behind_full_alloc_fifo``
+     - the host fills 128 sets and its snoop answers are held, so every victim slot is taken and a host allocation heads the allocation FIFO. Region 0 queues read-owns behind it and fails by a recall timeout, and the host then sends 64 more allocations into the freed trackers. The test fails unless the FIFO, read inside the filter, reaches ``ALLOC_FIFO_DEPTH`` entries and the victim wait checker counts requests sent back. After the release every host request is answered, the lost line reads back poisoned and memory matches the shadow. It runs at the product size only.
      - listed
    * - Registers, error log and interrupt
      - ``errors``
@@ -414,7 +446,7 @@ the requester and memory models.
      - ``case_reset_during_scrub``
      - listed
    * - Start from random state in every flop and memory before reset
-     - every reset test above, and ``host_basic``, ``mixed_random``, ``miss_to_ar``, ``write_partial_order``, ``regs_access``, ``errors``, ``quiesce_reenable``, ``region_failure``, ``victim_back_to_back``, ``case_five_ports_one_line``, ``dbuf_bank_share`` and ``credit_overrun_active``, each marked ``random-start`` in the list
+     - every reset test above, and ``host_basic``, ``mixed_random``, ``miss_to_ar``, ``write_partial_order``, ``regs_access``, ``errors``, ``quiesce_reenable``, ``region_failure``, ``victim_back_to_back``, ``case_five_ports_one_line``, ``dbuf_bank_share``, ``credit_overrun_active`` and ``credit_count_failed``, each marked ``random-start`` in the list
      - listed
 
 Every other test starts the design from unknown values, which the reset must
@@ -460,7 +492,7 @@ Second review cases
    * - Error data taken by a region names a tracker that a later read-own of the region reuses; the read-own's data never leaves the home, so the failure does not poison the line
      - ``fail_after_error_data``
      - listed
-   * - A region fails while the error answer to its read-own still waits for room at its port; the entry ends without an evict lookup or a poisoned write, the scrub finishes and the region is enabled again
+   * - A region fails while the error answer to its read-own still waits for room at its port; the entry ends without an evict lookup or a poisoned write, the scrub finishes and the region is enabled again. The erroneous address differs from a line the region owns dirty only in its instance bits, and that line reads back poisoned. Afterwards the host must have ``REQUEST_LIMIT`` reads in flight at once against a 600-cycle memory, which an entry left over from the failure would prevent, and the re-enabled region is quiesced within 6,000 cycles
      - ``fail_with_error_queued``
      - listed
    * - A request that would park on a slot freed in the same cycle looks up again instead
@@ -469,6 +501,84 @@ Second review cases
    * - R stays 90% busy with a full filter and slow recall answers (victim buffer now 24 slots)
      - ``r_busy_full_filter``
      - listed
+
+System tests
+------------
+
+The system testbench ``cha_sys_tb`` (``dv/tb_sys/``) joins the region cache to
+the home agent. One ``cha_top`` (instance 0, 3.0 ns clock) has its region port 0
+wired to home port 0 of ``cha_rc_top``. The cache's home ports 1 to 3 are served
+by the behavioural homes of the cache's testbench, and the home's region ports 1
+to 3 stay isolated with their inputs idle. The host model, the AXI memory model
+and the home's APB driver come from the home's testbench, the cache's APB driver
+from the cache's testbench, and an accelerator driver of its own runs on the
+fabric clock with random valid and ready.
+
+The testbench keeps one shadow memory, written from the two specifications, for
+every line either agent touches. A line starts with the memory model's value
+(the behavioural home's value for homes 1 to 3). An accelerator store enters the
+shadow when the cache takes it, and a load must return the shadow as it stood
+then, because requests to one line complete in the order the cache took them.
+The host writes a line (a store into its Exclusive or Modified copy) only while
+no accelerator request is open on it, and the write enters the shadow at once,
+so every load has exactly one expected value. Host reads may overlap accelerator
+requests to their line. A host grant must equal the line's committed value when
+the home took the read (every store whose response has arrived), with any prefix
+of the stores that were open then or were taken while the read was open. Loads
+and grants are compared word by word, with the data of a poisoned word ignored
+and every poison bit compared. The lines of homes 1 to 3 are also checked by the
+cache testbench's reference model, which its behavioural homes use for grant,
+recall and writeback data.
+
+Each test ends with a flush. The host reads every line of home 0, which recalls
+it from the cache, and then writes back or evicts it, and after a quiet spell of
+200 cycles at the memory port memory must equal the shadow. The behavioural
+homes recall every line the cache still owns, and their memory must equal the
+shadow too. Every ``LINES_VALID`` register of the cache must then read 0, every
+read-own grant on region port 0 must have had its acknowledge, and
+``DROP_STALE``, ``DROP_ISOLATED`` and ``DROP_CREDIT`` of region 0 and
+``DROP_UNEXPECTED`` must read 0 at the home. The bound checkers of both tops run
+in every test, and a test fails on any of their reports.
+
+Run one test with ``make sys-sim TEST=sys_share SEED=1``, and the list with
+``TB=sys bash dv/run_tests.sh dv/tests/sys_tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Test
+     - What it does
+     - Status
+   * - ``sys_share``
+     - Fabric at 0.9 of the home clock, backpressure and answer delays at the host and memory. 48 lines of home 0 (12 in each of four cache sets, so fills make victims) and 12 lines of homes 1 to 3. 4,000 accelerator loads and full, partial and empty stores, with random host reads, upgrades, stores, writebacks and evicts on the lines of home 0. Fails if the cache counts no writeback or evict
+     - listed
+   * - ``sys_quiesce_full``
+     - Fabric at 1.2. Every line of the cache's home-0 quarter (64 sets by 8 ways, 512 lines) is made dirty, and ``LINES_VALID0`` must read 512. The reload sequence of the Region Cache Specification follows: port disabled, fabric clock stopped, region 0 quiesced at the home, fabric reset with its clock stopped and released on the restarted clock, a second window, enable with epoch 2 (read in ``HOME_STATUS``), port enabled. The drain must end with 512 recalls answered with data, region 0 isolated and not failed, ``LINES_VALID0`` 0, ``RECALL_DATA`` 512 and memory equal to the shadow. Then 1,500 checked requests on 64 old lines and 32 lines of the new window, with host traffic, and the flush
+     - listed
+   * - ``sys_poison``
+     - Fabric at 0.5. RPOISON on three words of one line and an RRESP error on another, both on the accelerator's fetch. Loads must return exactly that poison with no error response, full-word stores must clear it and partial stores keep it, every grant must be acknowledged, ``ERROR_ANSWERS`` must read 0, and the home must show the memory error, log it and keep region 0 active with no failed bit. The host then reads both lines through recalls and gets their poison, 500 more requests run, and the flush compares memory's poison per word
+     - listed
+
+``sys_quiesce_full`` prints the drain as ``MEASURE sys_quiesce_full
+drain_cycles``, counted from the end of the access phase of the ``CMD`` write to
+the first cycle with the home's ``irq_o`` high (the quiesce-done interrupt is the
+only one enabled, and it rises up to 2 cycles after the event), together with the
+number of lines drained. One cache can own at most the 512 lines of its quarter
+at one home, so the home's target of 2,048 lines within 6,000 cycles cannot be
+set up from the cache. The figure is printed beside it and checked against no
+target, and the home's own figure comes from ``drain``.
+
+The system tests do not cover the following:
+
+* The host never writes a line, evicts it or writes it back while an
+  accelerator request is open on it, so only host reads race the accelerator
+  on one line.
+* Only home 0 is quiesced in the reload, because the behavioural homes have no
+  quiesce. The cache holds none of their lines at that point.
+* The fabric clock runs at 0.5, 0.9 and 1.2 times the home clock, stopped only
+  in the drain of ``sys_quiesce_full``, and no reset falls in mid-traffic.
+* The tests run in the simulator only and add no coverage data.
 
 Formal properties
 -----------------
