@@ -337,8 +337,8 @@ then waits for the writeback entry to free.
 
 Requests to one line that miss wait on the line's miss entry in the order they
 were accepted. The fill of the line completes the oldest of them in the same
-operation, and the others then run again in order ahead of any newer request
-to the line. If a recall takes the line before they run, they miss again, and
+operation, and the next one too when it is a load, and the others then run
+again in order ahead of any newer request to the line. If a recall takes the line before they run, they miss again, and
 the first of them fetches the line with a new read-own. Every fill completes at
 least one request, so a line shared with a busy host still makes progress.
 
@@ -375,9 +375,15 @@ aborts home ``h``:
 * the recalls of home ``h`` queued in the cache are dropped unanswered, and the
   credit count of home ``h`` is zero.
 
+An operation of home ``h`` already in the pipeline when the abort comes still
+sends its response to the accelerator, with the data it read, but sends
+nothing more to the home.
+
 ``HOME_STATUS.ABORT_BUSY[h]`` reads 1 from the abort until every request of
 home ``h`` that was in the cache has had its response, and ``IRQ_STATUS`` bit
-``4 + h`` is then set. A message that home ``h`` still sends for an entry that
+``4 + h`` is then set. This happens at every abort, the epoch change of an
+enable included. An abort that ended at least one entry also logs
+``RC_ERR_ABORT``. A message that home ``h`` still sends for an entry that
 the abort ended is unexpected (see Completions). In the reload sequence below
 nothing is outstanding at the epoch change, so the abort changes nothing. The
 register command is for a home that has reported the region failed, since a
@@ -607,7 +613,7 @@ of its event.
      - an unexpected data beat; line 0 and the beat's ``txn_id``
    * - ``RC_ERR_UNEXP_RECALL``
      - 6
-     - a recall of a line in a miss entry that has not acknowledged; its line and the recall's ``trk_id``
+     - a recall of a line in a miss entry that has not acknowledged, a second recall of a line while the first is queued, a snoop opcode other than ``SNP_RECALL``, or a line of another home; its line and the recall's ``trk_id``. The recall is still answered.
    * - ``RC_ERR_ABORT``
      - 7
      - an abort that ended at least one entry; line 0 and id 0
