@@ -11,7 +11,8 @@ ran=0
 
 # Each run is a model, a configuration name, the constants it overrides and,
 # for a run with one rule taken out, the error that the checker must report
-# (blanks written as underscores).
+# (blanks written as underscores). A run may also set its checker threads;
+# one thread gives the shortest counterexample and so the same error each time.
 runs=(
   "cha_protocol victims NL=2 NR=2 QUIESCE=false FAIL=false WRITE_PARTIAL=false SILENT_DROP=false BUDGET=4"
   "cha_protocol regions NL=1 NR=2 QUIESCE=true FAIL=true BUDGET=4"
@@ -24,6 +25,13 @@ runs=(
   "cha_pipeline no_park_check FIX_PARK_CHECK=false expect=no_parked_request_misses_its_wake-up"
   "cha_pipeline no_reserve FIX_RESERVE=false expect=allocation_served_within_its_FIFO_position"
   "cha_pipeline no_level_wake FIX_LEVEL_WAKE=false expect=deadlock"
+  "cha_rc_protocol victims"
+  "cha_rc_protocol no_victim_cam FIX_VICTIM_CAM=false threads=1 expect=read-own_for_a_line_with_a_writeback_entry"
+  "cha_rc_protocol no_tag_bypass FIX_TAG_BYPASS=false threads=1 expect=a_line_is_in_the_array_or_a_miss_entry,_not_both"
+  "cha_rc_protocol no_macro_stall FIX_MACRO_STALL=false threads=1 expect=load_returned_stale_data"
+  "cha_rc_protocol no_replay_order FIX_REPLAY_ORDER=false threads=1 expect=requests_to_a_line_complete_out_of_order"
+  "cha_rc_protocol no_unsent_answer FIX_UNSENT_ANSWER=false threads=1 expect=recall_answered_without_the_line's_dirty_data"
+  "cha_rc_protocol no_free_same_cycle FIX_FREE_SAME_CYCLE=false threads=1 expect=deadlock"
 )
 
 mkdir -p "$build"
@@ -43,6 +51,7 @@ for run in "${runs[@]}"; do
   fi
   src="$root/model/$model.m"
   expect=""
+  run_threads="$threads"
   ran=$((ran + 1))
   echo "model: $name: generating"
 
@@ -60,6 +69,10 @@ for run in "${runs[@]}"; do
       expect="${value//_/ }"
       continue
     fi
+    if [ "$key" = threads ]; then
+      run_threads="$value"
+      continue
+    fi
     if ! grep -Eq "^  $key: " "$build/$name.m"; then
       echo "model: $name: FAIL (no constant $key)"
       status=1
@@ -71,10 +84,10 @@ for run in "${runs[@]}"; do
   # Generate and compile the checker
   # The pipeline's clock rule is always enabled, so only a stutter shows a hang
   deadlock=stuck
-  if [ "$model" = cha_pipeline ]; then
+  if [ "$model" = cha_pipeline ] || [ "$model" = cha_rc_protocol ]; then
     deadlock=stuttering
   fi
-  if ! rumur --threads "$threads" --deadlock-detection "$deadlock" \
+  if ! rumur --threads "$run_threads" --deadlock-detection "$deadlock" \
       --output "$build/$name.c" "$build/$name.m" > "$build/$name.rumur.log" 2>&1; then
     cat "$build/$name.rumur.log"
     echo "model: $name: FAIL (rumur)"
