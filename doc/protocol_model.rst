@@ -531,3 +531,220 @@ index differs by a multiple of 0x200 share a set at either size.
 The quiesce cases use the ``quiesce`` and ``wait_region`` commands and the
 stale-completion case also holds the region's responses, so they need the
 testbench to support those commands.
+
+Region cache model
+------------------
+
+The region cache's side of the two-state protocol is checked by one Murphi
+model (``model/cha_rc_protocol.m``) that joins the cache pipeline, the miss
+table and the writeback table, clocked one cycle per rule, to a home that
+acts at any time between cycles. The model was written before the cache RTL,
+from the region cache plan and the home's rules in the interface
+specification (Region requests, Snoops and recalls, Region credits, Data
+beats, Order on one line, Snoop order and Checks at the port). Where it had
+to settle something that the plan leaves open, the rule is listed under
+Decisions below, and the cache specification must state it.
+
+Contents
+~~~~~~~~
+
+The cache has one home port, one set, two miss entries, two writeback
+entries and up to three accelerator requests in flight. Each configuration
+sets the ways and lines of the set. With two ways and two lines no fill ever
+displaces a line, so the smallest size at which a recall meets a fill, a
+writeback and a store has one way and two lines (``victims``). The ``ways``
+configuration has two ways and three lines, so that the choice of an invalid
+way and the pseudo-LRU are used.
+
+.. list-table:: Pipeline stages in the model
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work in the model
+   * - S0
+     - Pick one operation from the registered state: a fill that a recall
+       asked for, then fills and recalls taking turns, then the oldest
+       request that waits to replay, then a new accelerator request. Read
+       the tags.
+   * - S1
+     - Compare the tags (with a fill's tag write of the cycle before
+       forwarded), the valid and dirty flops, the miss CAM, the writeback
+       CAM and the lines of requests waiting to replay. Decide, and update
+       line state and pseudo-LRU at the end of the cycle. A miss allocates
+       a miss entry and reserves a writeback entry. A fill installs the
+       line, claims the reserved writeback entry for a valid victim and
+       completes its oldest request.
+   * - S2
+     - Read or write the data macro: loads, full-line stores, fills without
+       a victim, victim reads and recall reads. The stage, S1 and S0 wait a
+       cycle while the operation in S3 writes the same macro.
+   * - S3
+     - Partial-store merge writes and fill writes after a victim read,
+       accelerator responses, recall answers into the answer buffer, victim
+       data into its writeback entry.
+
+Each channel between the cache and the home is a FIFO of depth two (the
+request channel holds as many requests as there are credits), so the order
+within a channel is kept and the order between channels is free. The two
+beats of a grant travel as one message, and the cache takes each inbound
+message in the cycle it reaches the head of its channel. The cache sends at
+most one request and one outbound message (recall answer, acknowledge or
+writeback data, in that priority) per cycle, and a request only with a
+credit. Requests alternate between the miss and writeback tables.
+
+The home serializes each line. It grants a read-own with memory's data and
+waits for the acknowledge, answers a writeback of a line the cache owns with
+``RSP_COMP_DATAREQ`` and waits for the data, answers a stale writeback and
+every evict with ``RSP_COMP``, and returns a credit when a request leaves its
+FIFO. At any time it may recall a line that the cache owns and that has no
+transaction open, which stands for a host that wants the line. It never
+recalls a line before the grant was acknowledged and never has two recalls
+of one line out. In the ``errors`` configuration it may also answer any
+read-own with an error answer, at once and whatever the line is doing.
+
+Data is a version number per line. Each store that decides on a line makes
+the next version. A shadow keeps the version of the last store that
+responded.
+
+.. list-table:: Region cache properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - one owner
+     - A valid line in the array is owned in the home's view, is in one way
+       only, and has no miss entry. A line has at most one miss entry.
+   * - data
+     - A load returns the shadow's version. A grant, a recall answer
+       without data and an evict of an owned line find memory equal to the
+       shadow. Recall data and writeback data equal the shadow.
+   * - order and one response
+     - A response goes only to a request in the pipeline, which then ends,
+       and never while an older request to its line is still in the cache.
+       A request joins a miss entry only behind every waiter there.
+   * - recall answers
+     - The home takes an answer only for its one open recall of the line,
+       so a second or unasked answer is an error. The cache never meets a
+       recall of a line whose miss entry has not received its grant.
+   * - requests
+     - No read-own for a line valid in the array or held by a writeback
+       entry, no second read-own for a line at the home, no request beyond
+       the home's FIFO (no request without a credit), and no data request
+       or completion for a writeback entry that is not waiting for one.
+   * - reservations
+     - The reserved writeback entries never exceed the free ones, and every
+       victim finds its reserved entry.
+   * - progress
+     - A budget of accelerator requests is issued. From every state, a state
+       in which every request has had its response and every table,
+       channel and home transaction is empty stays reachable (a rumur
+       liveness property). A state with no way forward but a stutter of the
+       clock is reported as a deadlock.
+
+Covers show that each configuration reaches a recall meeting a filled miss
+entry, a recall taking an unsent writeback, a recall crossing a sent
+writeback, a miss waiting for a writeback of its line, a request waiting for
+a miss entry, a replay, a stall of the data stage, a filled entry waiting
+for its acknowledge to leave, a dirty victim leaving and, in ``errors``, an
+error response. With two ways and three requests no miss can meet a
+writeback of its own line, so that cover is met trivially in ``ways``.
+
+.. list-table:: Region cache configurations
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Configuration
+     - Contents
+   * - ``victims``
+     - One way, two lines, four requests of which at most two are stores,
+       one credit, no error answers.
+   * - ``errors``
+     - As ``victims`` with three requests, and the home may answer any
+       read-own with an error answer.
+   * - ``ways``
+     - Two ways, three lines, three requests, no error answers.
+
+What the region cache model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- More than one home, the per-home arbitration and the epoch. The abort
+  (epoch change or software command) and a failed home are not modelled,
+  so the rules for dropping entries, invalidating a home's quarter and
+  cancelling in-flight operations are not checked.
+- The fabric clock crossing, the response buffer and fabric reset. A
+  response leaves the pipeline in S3 and is checked there.
+- Beats and byte enables. A line is one beat, so every access to a way uses
+  the same macro and the stall is taken for any two accesses to one way.
+  Full and partial stores differ only in where they write the macro.
+  Poison is not modelled.
+- Credit counts above one, channel depths above two, and the timing of the
+  home. The home acts between any two cycles, so latency targets, the
+  recall answer bound and the home's 16-cycle acknowledge assumption are
+  not checked, and neither are starvation bounds. Taking the
+  turns of fills and recalls out, or sending the acknowledge after the fill
+  op, changes only latency here and is not caught.
+- The home's own limits. The home always has a tracker for a request, so
+  a deadlock that needs a home at its request limit (the reason for the
+  writeback reservation) cannot occur in the model.
+- Miss timeouts and the error log.
+
+Region cache decisions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model runs the rules below. Each is binding for the cache RTL and its
+reference model, and the cache specification must state it.
+
+- A fill's victim enters the writeback CAM at the end of the fill op's S1,
+  in the cycle in which the line leaves the valid flops. Its data is
+  written into the entry in S3. The entry sends no request before its data
+  is in. A recall that finds such an entry reads the entry's data in its own
+  S3, which always comes after the fill op's S3.
+- A recall that finds its line in a writeback entry is answered by that
+  entry (the architecture's table), even when a miss entry for the line is
+  waiting. Such a miss entry has not sent its read-own, because the
+  writeback entry holds the line. A recall that finds a miss entry without
+  a grant, and no writeback entry, is an error.
+- A recall that finds in the miss CAM an entry whose grant is in (waiting
+  for its fill op, or with its fill op in S0) leaves the pipeline without
+  effect and goes back to the head of the recall queue. That entry's fill is
+  the next pick unless it has been picked already, and the recall has the
+  next turn after it, so it meets the installed line.
+- S0 picks from registered state. A new request can therefore be picked in
+  the cycle in which a fill op in S1 turns its other waiters into replays.
+  In S1, a request that finds no miss entry for its line but an older
+  request to the line waiting to replay, or waiting for a miss entry or a
+  reservation, does not look up. It waits behind that request, so replays
+  go in acceptance order ahead of newer requests to the line.
+- Requests that wait to replay are picked oldest first. A request that finds
+  no free miss entry or no writeback entry to reserve waits until both are
+  available. The condition is a level, checked every cycle, and every such
+  request then replays in order.
+- A writeback entry that frees in the cycle in which a new miss entry looks
+  up the writeback CAM also releases that miss entry, which otherwise
+  would wait for a free that has already happened.
+- A miss entry frees only when its fill op has finished and its
+  ``RSP_ACK`` has left. The acknowledge waits for neither the fill op nor
+  the pipeline, and the fill op does not wait for the acknowledge. A
+  recall answer ahead of the acknowledge on the home port can delay it past
+  the fill op.
+- A writeback or evict sent in the cycle in which a recall finds its entry
+  counts as sent. The recall is answered from the entry, and the entry then
+  waits for the stale ``RSP_COMP``.
+- An operation in S2 that reads or writes a way's macro (load, full store,
+  partial-store read, fill without a victim, victim read, recall read)
+  waits while the operation in S3 writes that macro (partial-store merge,
+  fill after a victim read). S1 and S0 wait with it and S0 picks nothing in
+  that cycle. S3 goes on.
+- The operation one behind a fill compares against the fill's new tag. Line
+  state and pseudo-LRU are flops read in S1 and written at its end, so the
+  operation behind sees them without a bypass.
+- A fill completes its oldest waiter in the fill op. A store there is
+  merged onto the fill data, and the line is dirty from the fill op's S1.
+- An error answer goes through the pipeline as a fill op that installs
+  nothing, releases the reservation and sends no acknowledge. It answers
+  the oldest waiter with an error response. Every other waiter replays in
+  order and gets its error response on its replay, without a lookup.
+- Outbound on a home port, recall answers go first, then acknowledges, then
+  writeback data.

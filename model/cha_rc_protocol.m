@@ -10,6 +10,7 @@ const
   QD: 2;
   BUDGET: 4;
   STORES: 2;
+  ERRORS: false;
 
   -- Put a victim's line in the writeback CAM when the fill decides, not when
   -- its data arrives
@@ -24,6 +25,8 @@ const
   FIX_UNSENT_ANSWER: true;
   -- Apply a writeback entry's free to a miss entry allocated in that cycle
   FIX_FREE_SAME_CYCLE: true;
+  -- Keep a miss entry until its acknowledge has left
+  FIX_ACK_HOLD: true;
 
 type
   Line: 1..NL;
@@ -46,11 +49,13 @@ type
     line: Line;
     serial: Serial;
     entry: MissIdx;
+    failed: boolean;
   end;
 
   -- Miss entry: reserved and waiting to send, sent, both beats in, fill
-  -- picked, and out of the line CAM until the fill writes its data
-  MissState: enum {M_FREE, M_WAIT, M_SENT, M_FILLED, M_PIPE, M_DONE};
+  -- picked, out of the line CAM until the fill writes its data, and filled
+  -- with its acknowledge still waiting for the home port
+  MissState: enum {M_FREE, M_WAIT, M_SENT, M_FILLED, M_PIPE, M_DONE, M_ACK};
 
   Miss: record
     st: MissState;
@@ -58,6 +63,7 @@ type
     wbheld: boolean;
     ackpend: boolean;
     fill: Version;
+    failed: boolean;
   end;
 
   -- Writeback entry: claimed by a fill with its data still to come, ready to
@@ -72,7 +78,7 @@ type
   end;
 
   Kind: enum {K_REQ, K_FILL, K_RECALL};
-  Action: enum {A_NONE, A_LOAD, A_STORE_FULL, A_STORE_PART, A_FILL, A_FILL_VICTIM,
+  Action: enum {A_NONE, A_ERROR, A_LOAD, A_STORE_FULL, A_STORE_PART, A_FILL, A_FILL_VICTIM,
                 A_RECALL_DATA, A_RECALL_NODATA, A_RECALL_WB};
 
   Operation: record
@@ -104,6 +110,7 @@ type
     entry: MissIdx;
     line: Line;
     data: Version;
+    failed: boolean;
   end;
 
   CompMsg: record
@@ -310,7 +317,7 @@ end;
 
 function inMissCam(m: MissIdx): boolean;
 begin
-  return miss[m].st != M_FREE & miss[m].st != M_DONE;
+  return miss[m].st != M_FREE & miss[m].st != M_DONE & miss[m].st != M_ACK;
 end;
 
 function missCam(x: Line): MissOrNone;
@@ -435,7 +442,7 @@ function macroConflict(): boolean;
 begin
   if !FIX_MACRO_STALL | !s2.valid | !s3.valid then return false; endif;
   if s3.action != A_STORE_PART & s3.action != A_FILL_VICTIM then return false; endif;
-  if s2.action = A_NONE | s2.action = A_RECALL_NODATA | s2.action = A_RECALL_WB then
+  if s2.action = A_ERROR | s2.action = A_RECALL_NODATA | s2.action = A_RECALL_WB then
     return false;
   endif;
   return s2.way = s3.way;
@@ -471,7 +478,7 @@ end;
 
 -- Responses to the accelerator
 
-procedure respond(t: Tag; value: Version);
+procedure respond(t: Tag; value: Version; failed: boolean);
 var x: Line;
 begin
   if reqs[t].st != R_PIPE then
@@ -485,7 +492,8 @@ begin
       endif;
     endif;
   end;
-  if reqs[t].op = LOAD then
+  if failed then
+  elsif reqs[t].op = LOAD then
     if value != done[x] then
       error "load returned stale data";
     endif;
@@ -641,7 +649,9 @@ begin
     case K_REQ:
       t := o.req;
       m := missCam(x);
-      if m != 0 then
+      if reqs[t].failed then
+        o.action := A_ERROR;
+      elsif m != 0 then
         -- Join the line's miss entry behind its waiters
         for u: Tag do
           if reqs[u].st = R_MISS then
@@ -688,6 +698,7 @@ begin
             miss[m].line := x;
             miss[m].wbheld := wbCam(x) != 0;
             miss[m].ackpend := false;
+            miss[m].failed := false;
             reserved := reserved + 1;
             reqs[t].st := R_MISS;
             reqs[t].entry := m;
@@ -701,6 +712,24 @@ begin
     case K_FILL:
       m := o.entry;
       if miss[m].st != M_PIPE then error "fill of an entry that is not picked"; endif;
+      if miss[m].failed then
+        -- An error answer installs nothing, and every waiter gets an error
+        reserved := reserved - 1;
+        t := oldestWaiter(m);
+        if t = 0 then error "fill with no waiting request"; endif;
+        o.req := t;
+        o.action := A_ERROR;
+        reqs[t].st := R_PIPE;
+        for u: Tag do
+          if reqs[u].st = R_MISS then
+            if reqs[u].entry = m then
+              reqs[u].st := R_REPLAY;
+              reqs[u].failed := true;
+            endif;
+          endif;
+        end;
+        miss[m].st := M_DONE;
+      else
       -- Victim way: an invalid way first, otherwise pseudo-LRU
       w := 0;
       for u: Way do
@@ -747,6 +776,7 @@ begin
         endif;
       end;
       miss[m].st := M_DONE;
+      endif;
 
     case K_RECALL:
       e := wbCam(x);
@@ -826,13 +856,16 @@ begin
   if s3.valid then
     o := s3;
     switch o.action
+    case A_ERROR:
+      if o.kind = K_FILL then freeMiss(o.entry); endif;
+      respond(o.req, 0, true);
     case A_LOAD:
-      respond(o.req, o.data);
+      respond(o.req, o.data, false);
     case A_STORE_FULL:
-      respond(o.req, o.data);
+      respond(o.req, o.data, false);
     case A_STORE_PART:
       macro[o.way] := o.data;
-      respond(o.req, o.data);
+      respond(o.req, o.data, false);
     case A_FILL, A_FILL_VICTIM:
       if o.action = A_FILL_VICTIM then
         macro[o.way] := o.data;
@@ -840,8 +873,12 @@ begin
         wbs[e].data := o.victimData;
         if wbs[e].st = W_CLAIMED then wbs[e].st := W_UNSENT; endif;
       endif;
-      freeMiss(o.entry);
-      respond(o.req, o.data);
+      if miss[o.entry].ackpend & FIX_ACK_HOLD then
+        miss[o.entry].st := M_ACK;
+      else
+        freeMiss(o.entry);
+      endif;
+      respond(o.req, o.data, false);
     case A_RECALL_DATA, A_RECALL_NODATA, A_RECALL_WB:
       if answerCount = QD then error "answer buffer overflow"; endif;
       undefine answers[answerCount];
@@ -869,8 +906,11 @@ begin
       error "grant for a miss entry that did not ask";
     endif;
     miss[m].st := M_FILLED;
-    miss[m].fill := grants[0].data;
-    miss[m].ackpend := true;
+    miss[m].failed := grants[0].failed;
+    if !grants[0].failed then
+      miss[m].fill := grants[0].data;
+      miss[m].ackpend := true;
+    endif;
     fillq[fillCount] := m;
     fillCount := fillCount + 1;
     popGrant();
@@ -914,6 +954,7 @@ begin
     elsif wantMiss != 0 then
       pushUp(U_ACK, miss[wantMiss].line, 0);
       miss[wantMiss].ackpend := false;
+      if miss[wantMiss].st = M_ACK then freeMiss(wantMiss); endif;
     elsif wantWb != 0 then
       pushUp(U_WB_DATA, wbs[wantWb].line, wbs[wantWb].data);
       freedLines[wbs[wantWb].line] := true;
@@ -980,6 +1021,7 @@ begin
       reqs[t].op := newOp;
       reqs[t].line := newLine;
       reqs[t].serial := issued;
+      reqs[t].failed := false;
       issued := issued + 1;
       if newOp != LOAD then stores := stores + 1; endif;
       next1.valid := true;
@@ -1042,6 +1084,7 @@ begin
     grants[grantCount].entry := pend[x].msg.entry;
     grants[grantCount].line := x;
     grants[grantCount].data := memory[x];
+    grants[grantCount].failed := false;
     grantCount := grantCount + 1;
     owner[x] := true;
     home[x] := H_GRANT;
@@ -1062,6 +1105,19 @@ begin
     compCount := compCount + 1;
     owner[x] := false;
   endswitch;
+  undefine pend[x];
+  pend[x].valid := false;
+end;
+
+rule "home answers a read-own with an error"
+  ERRORS & pend[x].valid & grantCount < QD & pend[x].msg.kind = Q_READ_OWN
+==>
+begin
+  undefine grants[grantCount];
+  grants[grantCount].entry := pend[x].msg.entry;
+  grants[grantCount].line := x;
+  grants[grantCount].failed := true;
+  grantCount := grantCount + 1;
   undefine pend[x];
   pend[x].valid := false;
 end;
@@ -1159,7 +1215,9 @@ end;
 liveness "quiescence stays reachable"
   quiet();
 
--- Reachability of the races the properties are meant for
+-- Reachability of the races the properties are meant for. A cover of a
+-- feature that a configuration leaves out is met trivially. With two ways and
+-- three requests no miss can meet a writeback of its own line.
 
 cover "a recall meets a filled miss entry"
   s1.valid & s1.kind = K_RECALL & missCam(s1.line) != 0;
@@ -1171,7 +1229,7 @@ cover "a recall crosses a sent writeback"
   exists e: WbIdx do wbs[e].st = W_RECALLED end;
 
 cover "a miss waits for a writeback of its line"
-  exists m: MissIdx do miss[m].st = M_WAIT & miss[m].wbheld end;
+  (NW = 2 & BUDGET < 4) | exists m: MissIdx do miss[m].st = M_WAIT & miss[m].wbheld end;
 
 cover "a request waits for a miss entry"
   exists t: Tag do reqs[t].st = R_PARK end;
@@ -1181,6 +1239,12 @@ cover "a waiter replays"
 
 cover "the data stage waits for a merge"
   macroConflict();
+
+cover "a request gets an error response"
+  !ERRORS | s3.valid & s3.action = A_ERROR;
+
+cover "a filled entry waits for its acknowledge to leave"
+  exists m: MissIdx do miss[m].st = M_ACK end;
 
 cover "a dirty victim leaves"
   exists e: WbIdx do wbs[e].st = W_DATA end;

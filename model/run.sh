@@ -26,12 +26,15 @@ runs=(
   "cha_pipeline no_reserve FIX_RESERVE=false expect=allocation_served_within_its_FIFO_position"
   "cha_pipeline no_level_wake FIX_LEVEL_WAKE=false expect=deadlock"
   "cha_rc_protocol victims"
+  "cha_rc_protocol errors ERRORS=true BUDGET=3"
+  "cha_rc_protocol ways NW=2 NL=3 BUDGET=3"
   "cha_rc_protocol no_victim_cam FIX_VICTIM_CAM=false threads=1 expect=read-own_for_a_line_with_a_writeback_entry"
   "cha_rc_protocol no_tag_bypass FIX_TAG_BYPASS=false threads=1 expect=a_line_is_in_the_array_or_a_miss_entry,_not_both"
   "cha_rc_protocol no_macro_stall FIX_MACRO_STALL=false threads=1 expect=load_returned_stale_data"
   "cha_rc_protocol no_replay_order FIX_REPLAY_ORDER=false threads=1 expect=requests_to_a_line_complete_out_of_order"
   "cha_rc_protocol no_unsent_answer FIX_UNSENT_ANSWER=false threads=1 expect=recall_answered_without_the_line's_dirty_data"
   "cha_rc_protocol no_free_same_cycle FIX_FREE_SAME_CYCLE=false threads=1 expect=deadlock"
+  "cha_rc_protocol no_ack_hold NW=2 NL=3 BUDGET=3 FIX_ACK_HOLD=false threads=1 expect=deadlock"
 )
 
 mkdir -p "$build"
