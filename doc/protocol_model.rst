@@ -11,6 +11,9 @@ FIFO cycle by cycle. Both are checked exhaustively by rumur at small sizes,
 and each has cover statements that show the races it is meant for are
 reached. Where a model had to settle something that the architecture left open, the
 choice is listed below and is binding for the RTL and the reference model.
+A third model (``model/cha_rc_protocol.m``) checks the region cache's side of
+the protocol, with its pipeline and tables, against the home's rules. It is
+described under Region cache model.
 
 Running the models
 ------------------
@@ -748,3 +751,157 @@ reference model, and the cache specification must state it.
   order and gets its error response on its replay, without a lookup.
 - Outbound on a home port, recall answers go first, then acknowledges, then
   writeback data.
+
+Region cache findings
+~~~~~~~~~~~~~~~~~~~~~
+
+Each rule below was taken out in turn, and the checker found the
+counterexample listed. ``make model`` repeats these runs with one checker
+thread, so that each reports its shortest counterexample, and passes only if
+each still fails with the same error.
+
+.. list-table:: Region cache findings
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Run
+     - Counterexample
+     - Test case
+   * - ``no_victim_cam``
+     - The plan put the victim into its writeback entry in S3. Loads of A
+       and B miss and fill. B's fill op makes A (clean) its victim, and a
+       load of A one cycle behind it finds A neither in the valid flops nor
+       in the writeback CAM. It allocates a miss entry that does not wait
+       for the evict and sends ``OP_READ_OWN`` for A while A's evict is
+       still in the cache. A recall of A in the same slot would find the
+       line nowhere and lose dirty data.
+     - ``model_rc_victim_enters_cam``
+   * - ``no_tag_bypass``
+     - A load of A misses and is granted. A second load of A is picked in
+       the cycle in which A's fill op is in S1, so it compares the tags
+       read before the fill's write. It misses, finds no miss entry (the
+       fill op has taken A's out of the CAM) and allocates a second one for
+       a line that is in the array.
+     - ``model_rc_fill_tag_bypass``
+   * - ``no_macro_stall``
+     - A is installed by a fill. A partial store to A follows the fill op,
+       and a load of A follows the store. The load reads the macro in S2
+       in the cycle in which the store's merge is written in S3, and
+       returns the data from before the store.
+     - ``model_rc_merge_then_load``
+   * - ``no_replay_order``
+     - Two loads of A wait on one miss entry. A third load of A is picked
+       in the cycle in which the fill op, in S1, turns the second load into
+       a replay. The third load hits in S1 one cycle before the second
+       replays, so the two complete out of acceptance order.
+     - ``model_rc_replay_ahead_of_new``
+   * - ``no_unsent_answer``
+     - A store to A and a load of B miss. B's fill op makes the dirty A its
+       victim while the home recalls A. The recall finds A's writeback not
+       yet sent and answers ``RSP_SNP_ACK``, so the home takes stale memory
+       and the store is lost. (Design review finding A3.)
+     - ``model_rc_recall_unsent_writeback``
+   * - ``no_free_same_cycle``
+     - A's clean victim entry is cancelled by a recall, and the entry frees
+       in the cycle in which a new load of A looks up the writeback CAM.
+       The load's miss entry records the line as held, ignores the free
+       and never sends its read-own.
+     - ``model_rc_free_in_allocation_cycle``
+   * - ``no_ack_hold``
+     - Found in the ``ways`` configuration with the plan's rules. A store
+       to A and a load of B fill both ways, and a load of C misses. The
+       home recalls A and B, and the two recall answers hold the outbound
+       port when C's grant arrives. C's fill op finishes before C's
+       acknowledge leaves, the entry is freed with the acknowledge still
+       owed, and the home waits for it for ever.
+     - ``model_rc_ack_behind_recall_answers``
+   * - ``victims``, ``errors``, ``ways``
+     - No error with the decisions above.
+     -
+
+Region cache test cases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases are for the cache's testbench, at the formal size (two sets of
+two ways, two miss entries). Lines A, B and C share one set and one home.
+The home model answers a read-own with its grant a few cycles after it and
+recalls only when told. Where a race depends on an exact pipeline cycle,
+the case sweeps the delay of the last stimulus over the range given, one run
+per delay, because the accelerator port reaches the pipeline through the
+crossing. Every case checks the responses against the reference model and
+ends with every request answered and every table empty.
+
+.. list-table:: Region cache directed cases
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``model_rc_victim_enters_cam``
+     - From an empty cache, load A and load B and wait for both responses.
+       Load C, which displaces A (clean, least recently used). Send a load
+       of A 0 to 8 cycles after C's second grant beat. The cache sends
+       ``OP_EVICT`` for A and no ``OP_READ_OWN`` for A before the evict's
+       ``RSP_COMP``, then exactly one, and the load returns memory's data.
+       Repeat with a store to A before C, and with a recall of A in place
+       of the load: the answer is ``RSP_SNP_ACK`` for the clean line and
+       ``RSP_SNP_ACK_DATA`` with the stored bytes for the dirty one.
+   * - ``model_rc_fill_tag_bypass``
+     - From an empty cache, load A. Send a second load of A 0 to 6 cycles
+       after the grant's second beat. Exactly one ``OP_READ_OWN`` for A is
+       sent, and both loads return memory's data in order.
+   * - ``model_rc_merge_then_load``
+     - With A owned, send a partial store to A (beat 0) and a load of A
+       (beat 0) in consecutive cycles. The load returns the merged bytes.
+       Repeat with a recall of A in place of the load (answer with the
+       merged line) and with a load of C that displaces A in place of the
+       load (writeback data with the merged line).
+   * - ``model_rc_replay_ahead_of_new``
+     - From an empty cache, send two loads of A before the grant. Send a
+       third request to A, a load and then in a second run a store, 0 to 6
+       cycles after the grant's second beat. The responses come in
+       acceptance order, and the second load does not see the store.
+   * - ``model_rc_recall_unsent_writeback``
+     - Store to A from an empty cache. Stop the home's credit pulses and
+       load C, which displaces the dirty A, so A's writeback cannot be
+       sent. Recall A. The answer is ``RSP_SNP_ACK_DATA`` with the stored
+       bytes, and no ``OP_WRITEBACK`` for A is ever sent. Repeat with a
+       clean A (``RSP_SNP_ACK``, no ``OP_EVICT``), and with the credit
+       pulses running and the recall sent 0 to 6 cycles after C's second
+       grant beat.
+   * - ``model_rc_free_in_allocation_cycle``
+     - With A owned clean and the credit pulses stopped, load C so that A
+       becomes an evict entry that cannot be sent. Recall A, and send a
+       load of A 0 to 6 cycles after the recall. The recall is answered
+       ``RSP_SNP_ACK``, the evict is never sent, and once the credit pulses
+       resume the cache sends ``OP_READ_OWN`` for A and the load completes.
+       Repeat with the evict sent and its ``RSP_COMP`` timed 0 to 6 cycles
+       around the load.
+   * - ``model_rc_ack_behind_recall_answers``
+     - Store to A and load B from an empty cache, so both ways are valid.
+       Load C. Recall A and B back to back and hold the home's response
+       ready low for 4 to 12 cycles from the arrival of C's second grant
+       beat, so the recall answers hold the port. C's ``RSP_ACK`` is sent
+       exactly once, after the two answers, the load of C completes, and
+       the miss entry is not reused before the acknowledge has left.
+   * - ``model_rc_recall_meets_fill``
+     - From an empty cache, load B and store to A. Grant B and A, and
+       recall A 0 to 6 cycles after A's ``RSP_ACK``, so that the recall
+       can reach S1 before A's fill op. The store completes first and the
+       recall is answered ``RSP_SNP_ACK_DATA`` with the stored bytes.
+   * - ``model_rc_recall_writeback_with_miss``
+     - Store to A, then load C, which displaces the dirty A, with the
+       credit pulses stopped. Load A, which must wait for A's writeback
+       entry. Recall A. The answer is ``RSP_SNP_ACK_DATA`` from the
+       writeback entry, and then the cache sends ``OP_READ_OWN`` for A and
+       the load returns the stored bytes. Repeat with the writeback sent
+       before the recall (stale ``RSP_COMP`` after the answer).
+   * - ``model_rc_error_answer_waiters``
+     - Send a load, a store and a load of A, a line the home answers with an
+       error answer. Each request gets an error response, in order, no
+       ``RSP_ACK`` is sent and no line is installed. A later load of A
+       sends a new ``OP_READ_OWN``.
+
+The last three cases cover rules that the plan left open and that the model
+settled (see Region cache decisions) rather than counterexamples that it
+found.

@@ -465,17 +465,6 @@ begin
   return P_NEW;
 end;
 
--- Miss table: a writeback entry frees, so misses of its line may send
-
-procedure wbFreed(x: Line);
-begin
-  for m: MissIdx do
-    if miss[m].st = M_WAIT then
-      if miss[m].line = x then miss[m].wbheld := false; endif;
-    endif;
-  end;
-end;
-
 -- Responses to the accelerator
 
 procedure respond(t: Tag; value: Version; failed: boolean);
@@ -1217,7 +1206,8 @@ liveness "quiescence stays reachable"
 
 -- Reachability of the races the properties are meant for. A cover of a
 -- feature that a configuration leaves out is met trivially. With two ways and
--- three requests no miss can meet a writeback of its own line.
+-- three requests no miss can meet a writeback of its own line, and with one
+-- way and two lines no acknowledge can still wait when its fill op ends.
 
 cover "a recall meets a filled miss entry"
   s1.valid & s1.kind = K_RECALL & missCam(s1.line) != 0;
@@ -1244,7 +1234,7 @@ cover "a request gets an error response"
   !ERRORS | s3.valid & s3.action = A_ERROR;
 
 cover "a filled entry waits for its acknowledge to leave"
-  exists m: MissIdx do miss[m].st = M_ACK end;
+  NW = 1 | exists m: MissIdx do miss[m].st = M_ACK end;
 
 cover "a dirty victim leaves"
   exists e: WbIdx do wbs[e].st = W_DATA end;
