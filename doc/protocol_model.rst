@@ -639,6 +639,9 @@ responded.
    * - reservations
      - The reserved writeback entries never exceed the free ones, and every
        victim finds its reserved entry.
+   * - turns
+     - Between two recall picks, at most one fill is picked while a recall
+       waits, not counting the fill that a recall asked for.
    * - progress
      - A budget of accelerator requests is issued. From every state, a state
        in which every request has had its response and every table,
@@ -685,9 +688,9 @@ What the region cache model leaves out
 - Credit counts above one, channel depths above two, and the timing of the
   home. The home acts between any two cycles, so latency targets, the
   recall answer bound and the home's 16-cycle acknowledge assumption are
-  not checked, and neither are starvation bounds. Taking the
-  turns of fills and recalls out, or sending the acknowledge after the fill
-  op, changes only latency here and is not caught.
+  not checked. Of the starvation bounds only the turns of fills and
+  recalls are checked. Sending the acknowledge after the fill op changes
+  only latency here and is not caught.
 - The home's own limits. The home always has a tracker for a request, so
   a deadlock that needs a home at its request limit (the reason for the
   writeback reservation) cannot occur in the model.
@@ -756,9 +759,11 @@ Region cache findings
 ~~~~~~~~~~~~~~~~~~~~~
 
 Each rule below was taken out in turn, and the checker found the
-counterexample listed. ``make model`` repeats these runs with one checker
-thread, so that each reports its shortest counterexample, and passes only if
-each still fails with the same error.
+counterexample listed. ``make model`` repeats these runs and passes only if
+each still fails with the same error. The runs that end in a safety error
+use one checker thread, so that they report their shortest counterexample
+every time. The two that end in a deadlock have no other error to find and
+use every thread.
 
 .. list-table:: Region cache findings
    :header-rows: 1
@@ -815,6 +820,12 @@ each still fails with the same error.
        acknowledge leaves, the entry is freed with the acknowledge still
        owed, and the home waits for it for ever.
      - ``model_rc_ack_behind_recall_answers``
+   * - ``no_turns``
+     - Fills always go before recalls. Loads of A and B miss, and both
+       grants arrive together. The home recalls A as soon as A's
+       acknowledge arrives, and both fill ops are picked before the recall.
+       (Design review finding A10, here as a bound rather than a latency.)
+     - ``model_rc_recall_between_fills``
    * - ``victims``, ``errors``, ``ways``
      - No error with the decisions above.
      -
@@ -884,6 +895,11 @@ ends with every request answered and every table empty.
        beat, so the recall answers hold the port. C's ``RSP_ACK`` is sent
        exactly once, after the two answers, the load of C completes, and
        the miss entry is not reused before the acknowledge has left.
+   * - ``model_rc_recall_between_fills``
+     - From an empty cache, load A and load B, and let the home send both
+       grants together. Recall A 0 to 4 cycles after A's ``RSP_ACK``. At most
+       one fill op runs ahead of the recall, so it is answered within the
+       12-cycle recall target of the cache's specification at every delay.
    * - ``model_rc_recall_meets_fill``
      - From an empty cache, load B and store to A. Grant B and A, and
        recall A 0 to 6 cycles after A's ``RSP_ACK``, so that the recall

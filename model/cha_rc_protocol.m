@@ -27,6 +27,8 @@ const
   FIX_FREE_SAME_CYCLE: true;
   -- Keep a miss entry until its acknowledge has left
   FIX_ACK_HOLD: true;
+  -- Let fills and recalls take turns when both wait
+  FIX_TURNS: true;
 
 type
   Line: 1..NL;
@@ -132,7 +134,7 @@ type
     data: Version;
   end;
 
-  PickKind: enum {P_NONE, P_STALL, P_FILL, P_RECALL, P_REPLAY, P_NEW};
+  PickKind: enum {P_STALL, P_FILL, P_RECALL, P_REPLAY, P_NEW};
 
   HomeState: enum {H_IDLE, H_GRANT, H_RECALL, H_WB_DATA};
 
@@ -154,6 +156,7 @@ var
   s2: Operation;
   s3: Operation;
   turn: boolean;
+  fillsAhead: 0..2;
   force: MissOrNone;
 
   -- Tables
@@ -457,7 +460,7 @@ begin
   endif;
   fillReady := fillCount > 0;
   if fillReady & recallCount > 0 then
-    if turn then return P_RECALL; else return P_FILL; endif;
+    if turn & FIX_TURNS then return P_RECALL; else return P_FILL; endif;
   endif;
   if fillReady then return P_FILL; endif;
   if recallCount > 0 then return P_RECALL; endif;
@@ -505,6 +508,7 @@ begin
   clearOp(s2);
   clearOp(s3);
   turn := false;
+  fillsAhead := 0;
   force := 0;
   for t: Tag do freeReq(t); end;
   for m: MissIdx do freeMiss(m); end;
@@ -563,14 +567,11 @@ var
   e: WbOrNone;
   w: 0..NW;
   x: Line;
-  v: Version;
   freedLines: array [Line] of boolean;
   allocated: MissOrNone;
   fillBypass: boolean;
   fillWay: Way;
-  fillLine: Line;
   oldTag: LineOrNone;
-  sentRequest: boolean;
   wantMiss: MissOrNone;
   wantWb: WbOrNone;
 begin
@@ -580,7 +581,6 @@ begin
   allocated := 0;
   fillBypass := false;
   undefine fillWay;
-  undefine fillLine;
   undefine oldTag;
   clearOp(next1);
   clearOp(next2);
@@ -742,7 +742,6 @@ begin
       reserved := reserved - 1;
       fillBypass := true;
       fillWay := o.way;
-      fillLine := x;
       oldTag := tags[o.way];
       tags[o.way] := x;
       valid[o.way] := true;
@@ -981,7 +980,10 @@ begin
     end;
     fillCount := fillCount - 1;
     undefine fillq[fillCount];
-    if recallCount > 0 then turn := true; endif;
+    if recallCount > 0 then
+      turn := true;
+      if m != force & fillsAhead < 2 then fillsAhead := fillsAhead + 1; endif;
+    endif;
     force := 0;
     miss[m].st := M_PIPE;
     next1.valid := true;
@@ -990,6 +992,7 @@ begin
     next1.entry := m;
   case P_RECALL:
     if fillCount > 0 then turn := false; endif;
+    fillsAhead := 0;
     next1.valid := true;
     next1.kind := K_RECALL;
     next1.line := recalls[0];
@@ -1188,6 +1191,10 @@ invariant "a line is in the array or a miss entry, not both"
       (inMissCam(m) & valid[w]) -> miss[m].line != tags[w]
     end
   end;
+
+-- A fill that a bounced recall asked for is not counted
+invariant "a recall waits behind one fill at most"
+  fillsAhead <= 1;
 
 invariant "every reservation finds a free writeback entry"
   reserved <= freeWbCount();

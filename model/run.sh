@@ -33,8 +33,9 @@ runs=(
   "cha_rc_protocol no_macro_stall FIX_MACRO_STALL=false threads=1 expect=load_returned_stale_data"
   "cha_rc_protocol no_replay_order FIX_REPLAY_ORDER=false threads=1 expect=requests_to_a_line_complete_out_of_order"
   "cha_rc_protocol no_unsent_answer FIX_UNSENT_ANSWER=false threads=1 expect=recall_answered_without_the_line's_dirty_data"
-  "cha_rc_protocol no_free_same_cycle FIX_FREE_SAME_CYCLE=false threads=1 expect=deadlock"
-  "cha_rc_protocol no_ack_hold NW=2 NL=3 BUDGET=3 FIX_ACK_HOLD=false threads=1 expect=deadlock"
+  "cha_rc_protocol no_free_same_cycle FIX_FREE_SAME_CYCLE=false expect=deadlock"
+  "cha_rc_protocol no_ack_hold NW=2 NL=3 BUDGET=3 FIX_ACK_HOLD=false expect=deadlock"
+  "cha_rc_protocol no_turns NW=2 NL=3 BUDGET=3 FIX_TURNS=false threads=1 expect=a_recall_waits_behind_one_fill_at_most"
 )
 
 mkdir -p "$build"
