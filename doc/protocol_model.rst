@@ -664,7 +664,7 @@ writeback of its own line, so that cover is met trivially in ``ways``.
    * - Configuration
      - Contents
    * - ``victims``
-     - One way, two lines, four requests of which at most two are stores,
+     - One way, two lines, four requests of which at most one is a store,
        one credit, no error answers.
    * - ``errors``
      - As ``victims`` with three requests, and the home may answer any

@@ -9,7 +9,7 @@ const
   CREDITS: 1;
   QD: 2;
   BUDGET: 4;
-  STORES: 2;
+  STORES: 1;
   ERRORS: false;
 
   -- Put a victim's line in the writeback CAM when the fill decides, not when
