@@ -546,7 +546,7 @@ from the region cache plan and the home's rules in the interface
 specification (Region requests, Snoops and recalls, Region credits, Data
 beats, Order on one line, Snoop order and Checks at the port). Where it had
 to settle something that the plan leaves open, the rule is listed under
-Decisions below, and the cache specification must state it.
+Region cache decisions below, and the cache specification must state it.
 
 Contents
 ~~~~~~~~
@@ -655,7 +655,10 @@ writeback, a miss waiting for a writeback of its line, a request waiting for
 a miss entry, a replay, a stall of the data stage, a filled entry waiting
 for its acknowledge to leave, a dirty victim leaving and, in ``errors``, an
 error response. With two ways and three requests no miss can meet a
-writeback of its own line, so that cover is met trivially in ``ways``.
+writeback of its own line, so that cover is met trivially in ``ways``. With
+one way and two lines no acknowledge is still waiting when its fill op
+ends, so that cover is met trivially in ``victims`` and ``errors``, and the
+rule it is about is shown by ``ways`` and ``no_ack_hold`` only.
 
 .. list-table:: Region cache configurations
    :header-rows: 1
