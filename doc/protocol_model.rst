@@ -88,6 +88,50 @@ example) is met trivially.
      - 146,577
      - 13 s
      - expected error found
+   * - ``cha_rc_protocol_victims``
+     - 1,531,809
+     - 84 s
+     - no error, 10 covers hit
+   * - ``cha_rc_protocol_errors``
+     - 325,279
+     - 17 s
+     - no error, 10 covers hit
+   * - ``cha_rc_protocol_ways``
+     - 1,392,700
+     - 66 s
+     - no error, 10 covers hit
+   * - ``cha_rc_protocol_no_victim_cam``
+     - 26,898
+     - 1 s
+     - expected error found
+   * - ``cha_rc_protocol_no_tag_bypass``
+     - 2,363
+     - 0 s
+     - expected error found
+   * - ``cha_rc_protocol_no_macro_stall``
+     - 8,994
+     - 0 s
+     - expected error found
+   * - ``cha_rc_protocol_no_replay_order``
+     - 5,723
+     - 0 s
+     - expected error found
+   * - ``cha_rc_protocol_no_unsent_answer``
+     - 186,137
+     - 4 s
+     - expected error found
+   * - ``cha_rc_protocol_no_free_same_cycle``
+     - 32,392
+     - 1 s
+     - expected error found
+   * - ``cha_rc_protocol_no_ack_hold``
+     - 148,703
+     - 5 s
+     - expected error found
+   * - ``cha_rc_protocol_no_turns``
+     - 31,268
+     - 1 s
+     - expected error found
 
 The figures above were measured by ``make model`` (rumur v2025.02.02, eight
 checker threads) on an eight-core machine shared with other jobs. The check
@@ -98,6 +142,13 @@ between half a minute and four minutes each, so the whole target took about
 why that configuration leaves the silent drop out. A run that stops at an error reports
 a state count that varies from run to run, because the checker threads race
 to the first error.
+
+The ``cha_rc_protocol`` rows come from a later ``make model`` of all 22
+runs, on the same machine while other jobs kept it at a load average of 30
+to 60. That run took 25 minutes in all, and each region cache check took
+less than a minute and a half. With two stores in its budget, the region
+cache's ``victims`` check took 562 s on four checker threads under the same
+load, which is why every region cache configuration allows one store.
 
 Message-level model
 -------------------
@@ -689,7 +740,9 @@ What the region cache model leaves out
   Full and partial stores differ only in where they write the macro.
   Poison is not modelled.
 - Credit counts above one, channel depths above two, and the timing of the
-  home. The home acts between any two cycles, so latency targets, the
+  home. One run by hand with two credits and three requests
+  (``CREDITS=2 BUDGET=3``) found no error, but it is not part of ``make
+  model``, and it did not reach a request waiting for a miss entry. The home acts between any two cycles, so latency targets, the
   recall answer bound and the home's 16-cycle acknowledge assumption are
   not checked. Of the starvation bounds only the turns of fills and
   recalls are checked. Sending the acknowledge after the fill op changes
