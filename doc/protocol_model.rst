@@ -860,7 +860,7 @@ use every thread.
      - A store to A and a load of B miss. B's fill op makes the dirty A its
        victim while the home recalls A. The recall finds A's writeback not
        yet sent and answers ``RSP_SNP_ACK``, so the home takes stale memory
-       and the store is lost. (Design review finding A3.)
+       and the store is lost.
      - ``model_rc_recall_unsent_writeback``
    * - ``no_free_same_cycle``
      - A's clean victim entry is cancelled by a recall, and the entry frees
@@ -880,7 +880,7 @@ use every thread.
      - Fills always go before recalls. Loads of A and B miss, and both
        grants arrive together. The home recalls A as soon as A's
        acknowledge arrives, and both fill ops are picked before the recall.
-       (Design review finding A10, here as a bound rather than a latency.)
+       The model checks the turns as a bound on fills, not as a latency.
      - ``model_rc_recall_between_fills``
    * - ``victims``, ``errors``, ``ways``
      - No error with the decisions above.
