@@ -750,6 +750,9 @@ What the region cache model leaves out
 - The home's own limits. The home always has a tracker for a request, so
   a deadlock that needs a home at its request limit (the reason for the
   writeback reservation) cannot occur in the model.
+- The gate that offers a recall to the pipeline only while the answer
+  buffer has room. The model's answer buffer holds two answers and reports
+  an overflow as an error, which no configuration reached.
 - Miss timeouts and the error log.
 
 Region cache decisions
