@@ -645,8 +645,11 @@ module cha_rc_core_tb;
              answer_records);
     if (timeout_events != timeout_records) fail("timeout events and records differ");
     if (answer_records == 0) fail("no error answer recorded");
-    if (errors == 0) $display("rc_core: PASS");
-    else $error("rc_core: FAIL, %0d errors", errors);
+    if (errors == 0) $display("TEST cha_rc_core_tb PASSED (%0d load checks)", load_checks);
+    else begin
+      $display("TEST cha_rc_core_tb FAILED (%0d errors)", errors);
+      $error("rc_core: %0d errors", errors);
+    end
     $finish;
   end
 
