@@ -76,6 +76,7 @@ class cha_rc_home_model;
   int unsigned answer_timeout;
   bit credit_hold;
   bit fifo_hold;
+  bit dat_hold;
   bit silent;
   // Recall every line this many cycles after its acknowledge; negative turns it off
   int recall_after_ack;
@@ -158,6 +159,7 @@ class cha_rc_home_model;
     answer_timeout = 4000;
     credit_hold = 0;
     fifo_hold = 0;
+    dat_hold = 0;
     silent = 0;
     recall_after_ack = -1;
     reset();
@@ -810,7 +812,7 @@ class cha_rc_home_model;
     end
     // Beat 1 of a line follows beat 0 without a gap
     if (!dat_presenting && dat_q.size() != 0
-        && (dat_q[0].msg.beat == 1 || rng.chance(out_valid_per_mille))) begin
+        && (dat_q[0].msg.beat == 1 || (!dat_hold && rng.chance(out_valid_per_mille)))) begin
       dat_presenting = 1;
       dat_since = cycle;
     end

@@ -908,6 +908,7 @@
   endtask
 
   task automatic run_test(string name);
+    bit found;
     case (name)
       "rc_random_r025": test_random(0.25, 1500, 0);
       "rc_random_r050": test_random(0.5, 2500, 0);
@@ -941,6 +942,9 @@
       "rc_recall_latency": test_recall_latency();
       "rc_recall_rate": test_recall_rate();
       "rc_pipe_latency": test_pipe_latency();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        run_model_test(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
   endtask
