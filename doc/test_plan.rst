@@ -833,6 +833,104 @@ product size they run the same stimulus, which may not reach the race.
      - ``case_model_alloc_wake_same_cycle``
      - listed
 
+Region cache model cases
+------------------------
+
+The region cache's protocol model found the counterexamples listed under
+"Region cache findings" of the protocol model document, and settled the open
+rules listed there under "Region cache decisions". Each of them is a directed
+test of the cache's top-level testbench (``dv/tb_rc/``), named ``rc_model_*``
+and written for the formal size (two sets of two ways, two miss entries, two
+writeback entries, four tags, one home, two credits). A test started at the
+product size stops with an error. Run one test with ``make rc-sim
+TEST=rc_model_fill_tag_bypass SEED=1 SIM_OPTS=+define+CHA_FORMAL_SIZE``, and the
+formal-size list, which also holds the random, reset, register and recall tests
+that fit that size, with ``SIZE=formal TB=rc bash dv/run_tests.sh
+dv/tests/rc_tests_formal_size.list``.
+
+Lines A, B and C share set 0, and D and E share set 1. The behavioural home
+grants 12 cycles after a read-own and completes 6 cycles after a writeback or
+evict, and the accelerator takes every response at once. A test is a sweep of
+runs, and every run has lines of its own. A run ends when every request has its
+response and the home has nothing open. The run's port events are then printed,
+every line of the run is loaded back (both beats) and recalled, and
+``FAB_STATUS`` must count no request, ``LINES_VALID0`` must read 0 and the error
+log must hold no record that the run did not expect. Loads, recall data,
+writeback data and clean answers are checked against the reference model, and
+the bound port checker runs throughout.
+
+The accelerator port reaches the pipeline through the crossing, so a race on
+one pipeline cycle is found by sweeping the delay of the last stimulus, one run
+per delay. A negative delay holds the home's grant and places the stimulus
+around its release. The testbench records when a request enters the pipeline and when its
+response leaves it (the crossing signals at the top), together with every
+message on the home port and the accelerator port. A test prints, as a line
+beginning ``race:``, the offset of the last stimulus from the event that marks
+the race in every run, and fails unless the sweep falls on both sides of that
+event. A load hit leaves the pipeline three cycles after it enters, so a request
+that enters two cycles before a fill's response is picked while the fill is in
+S1 and is the operation right behind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Model finding
+   * - ``rc_model_victim_enters_cam``
+     - Loads of A and B, then a load of C that displaces A. A load of A is swept from 6 cycles before to 8 cycles after C's second grant beat (offsets from 7 cycles before to 7 after C's fill response), with A clean and with A dirty. A load that enters the pipeline after the fill misses, and its read-own waits for A's ``RSP_COMP`` (clean) or for A's second writeback beat (dirty), exactly one read-own follows, and the load returns the reference data. An earlier load hits, and C then displaces B. The same sweep with a recall of A in place of the load (from 4 cycles before the beat) must be answered once, ``RSP_SNP_ACK`` for the clean line and ``RSP_SNP_ACK_DATA`` with the stored bytes for the dirty one. The home holds A's victim request in its FIFO until the answer, so the recall is taken ahead of it
+     - ``no_victim_cam``
+   * - ``rc_model_fill_tag_bypass``
+     - A load of A, and a second load of A swept from 6 cycles before to 6 cycles after the grant's second beat. Exactly one read-own for A, and both loads return the reference data in order
+     - ``no_tag_bypass``
+   * - ``rc_model_merge_then_load``
+     - With A owned, a partial store to A (beat 0) and a load of A (beat 0), 0 to 3 fabric cycles apart. At a gap of 0 they enter the pipeline in consecutive cycles, and the load must return the merged bytes. A recall of A, issued from 4 cycles before the store is sent to 6 cycles after it is taken, is answered with data. A fill of C that displaces A, released 0 to 6 cycles after the store, writes back the merged line. With two ways a hit makes A the most recently used line, so a load of B runs between the store and the fill, and the closest run has the fill's response two cycles after the store's
+     - ``no_macro_stall``
+   * - ``rc_model_replay_ahead_of_new``
+     - Two loads of A before the grant, and a third request to A swept from 6 cycles before to 6 cycles after the grant's second beat, a load in one sweep and a full-beat store in the other. Responses in acceptance order, one read-own, and the second load does not see the store
+     - ``no_replay_order``
+   * - ``rc_model_recall_unsent_writeback``
+     - A (dirty, then clean) and B fill set 0, the credit pulses stop, and loads of C and D take both credits, so C's fill leaves A's writeback or evict unsent. A recall of A is answered ``RSP_SNP_ACK_DATA`` (dirty) or ``RSP_SNP_ACK`` (clean), and no writeback or evict of A is sent after the credits resume. Then, with the credits running, a recall of dirty A swept from 4 cycles before to 6 after C's second grant beat must be answered with data, and a writeback of A sent before it must get only the stale ``RSP_COMP``
+     - ``no_unsent_answer``
+   * - ``rc_model_free_in_allocation_cycle``
+     - Clean A held as an unsent evict (as above), a recall of A, and a load of A swept from 3 cycles before to 8 after the recall is issued. The recall is answered ``RSP_SNP_ACK``, no evict is sent, and once the credits resume exactly one read-own for A is sent and the load completes. Then with the evict sent and held in the home's FIFO, its completion is released from 3 cycles before the load is sent to 6 cycles after it is taken, and the one read-own for A must follow the ``RSP_COMP``
+     - ``no_free_same_cycle``
+   * - ``rc_model_ack_behind_recall_answers``
+     - Dirty A and clean B fill set 0. C's grant is held while recalls of A and B are taken, and the home's response and data ready stay low from before the recalls until 4 to 12 cycles after C's second grant beat. Loads of D and E follow the grant, so E needs C's miss entry. C's ``RSP_ACK`` is sent exactly once, after both recall answers, C's fill finishes ahead of it, and C's entry sends no read-own before the acknowledge has left
+     - ``no_ack_hold``
+   * - ``rc_model_recall_between_fills``
+     - Loads of A and B with both grants sent together, and a recall of A issued 0 to 4 cycles after A's ``RSP_ACK``. The recall is answered within 12 cycles of being taken at every delay
+     - ``no_turns``
+   * - ``rc_model_recall_meets_fill``
+     - A load of B and a partial store to A, both grants sent together, and the home recalls each line 0 to 6 cycles after its ``RSP_ACK``. The recall of A is answered ``RSP_SNP_ACK_DATA``, after the store's response has left the pipeline, and the read-back load finds the stored bytes. The test prints how close the recall came to A's fill
+     - decision on a recall that finds a filled miss entry
+   * - ``rc_model_recall_writeback_with_miss``
+     - Dirty A in a writeback entry, unsent (credits stopped) and then sent (held in the home's FIFO), a load of A waiting for the entry, and a recall of A. The answer is ``RSP_SNP_ACK_DATA`` from the entry, no writeback of A follows an unsent one, a sent one gets the stale ``RSP_COMP``, exactly one read-own for A comes after that, and the load returns the stored bytes
+     - decision on a recall that finds a writeback entry and a miss entry
+   * - ``rc_model_error_answer_waiters``
+     - A load, a store and a load of a line the home refuses. Three error responses in order, no ``RSP_ACK``, no line installed, two ``RC_ERR_ANSWER`` records, and a later load sends a new read-own
+     - decision on error answers
+
+In ``rc_model_recall_meets_fill`` the race is not reached at the ports. The
+cache sends ``RSP_ACK`` in the cycle after A's fill enters the pipeline, and the
+home can recall only after it has the acknowledge, so at every delay the recall
+is taken no earlier than the cycle in which A's fill leaves the pipeline. The
+test checks the outcome at every delay and reports the closest approach. The
+model's case needs a fill that is still waiting to enter the pipeline after its
+acknowledge has left, and no stimulus at the ports produced one.
+
+The formal-size list also holds ``rc_abort_waiting_for_entry``, which follows
+from running the abort tests at that size. A home fails with both miss entries
+waiting on it and two more requests (C and D) waiting for a free entry. When the
+home is aborted by a new epoch, the two requests in the entries must end with
+error responses, C and D must then be served in the new epoch, and every
+read-own sent after the epoch change must be acknowledged. When it is aborted by
+``HOME_CMD``, C and D take the entries and wait without a credit, and the new
+epoch that follows must end them with error responses, again with every read-own
+sent after the change acknowledged. Each abort that ends an entry must leave one
+``RC_ERR_ABORT`` record. The test is marked known-issue in the list.
+
 Coverage
 --------
 
