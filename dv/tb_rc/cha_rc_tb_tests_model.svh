@@ -244,7 +244,7 @@
     watching = 1;
   endtask
 
-  // Lines A, B and C share set 0, D and E share set 1; every run has lines of its own
+  // Lines A, B and C share set 0 and D and E set 1, new lines in every run
   function automatic cha_line_t case_line(int unsigned index);
     cha_line_t line;
     string names = "ABCDE";
@@ -606,8 +606,8 @@
     end
     check_straddle("recall taken against the store entering the pipeline", offsets);
 
-    // Victim read behind the store; with two ways the stored line is the most recently used,
-    // so a load of B runs between the store and the fill of C that displaces A
+    // Victim read behind the store. With two ways the stored line is the most recently used,
+    // so a load of B runs between the store and the fill of C that displaces A.
     offsets.delete();
     for (int delay = 0; delay <= 6; delay++) begin
       begin_run("partial store to A and a load of B, then the fill of C", delay);
@@ -761,8 +761,8 @@
       end_run('{a, b, c, d});
     end
 
-    // Credits running, the recall swept after C's grant; the home takes the recall ahead of a
-    // writeback it has not yet read from its FIFO
+    // Credits running and the recall swept after C's grant. The home takes the recall ahead of
+    // a writeback it has not yet read from its FIFO.
     sent = '{0, 0};
     for (int delay = -4; delay <= 6; delay++) begin
       begin_run("dirty A displaced with credits, then a recall of A", delay);
