@@ -115,6 +115,8 @@ rc-test: rc-filelists sys-filelists
 	@python3 $(REPO)/dv/unit/rc_regs/check_rc_register_map.py $(REPO)
 	@echo "test: region cache, simulator $(SIMULATOR)"
 	@TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_units.list $(REPO)/dv/tests/rc_tests.list
+	@echo "test: region cache, simulator $(SIMULATOR), formal size"
+	@SIZE=formal TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests_formal_size.list
 	@echo "test: region cache on the home agent, simulator $(SIMULATOR)"
 	@TB=sys bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/sys_tests.list
 	@$(MAKE) -s rc-vl-build
