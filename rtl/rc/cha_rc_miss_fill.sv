@@ -33,17 +33,27 @@ module cha_rc_miss_fill
   logic [RC_HOME_W-1:0] grant_home;
   logic grant_valid;
 
-  cha_rr_arb #(
-      .N(RC_HOMES)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (home_miss_dat_valid_i),
-      .advance_i  (1'b1),
-      .gnt_o      (grant),
-      .gnt_idx_o  (grant_home),
-      .gnt_valid_o(grant_valid)
-  );
+  if (RC_HOMES > 1) begin : g_arb
+    cha_rr_arb #(
+        .N(RC_HOMES)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req_i      (home_miss_dat_valid_i),
+        .advance_i  (1'b1),
+        .gnt_o      (grant),
+        .gnt_idx_o  (grant_home),
+        .gnt_valid_o(grant_valid)
+    );
+  end else begin : g_one_home
+    // With one home the beats need no arbiter state, so the reset goes unread
+    logic unused_reset;
+
+    assign unused_reset = rst_n;
+    assign grant        = home_miss_dat_valid_i;
+    assign grant_home   = '0;
+    assign grant_valid  = home_miss_dat_valid_i[0];
+  end
 
   assign miss_home_dat_ready_o  = grant;
   assign fill_miss_beat_valid_o = grant_valid;
