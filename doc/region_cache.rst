@@ -379,6 +379,10 @@ An operation of home ``h`` already in the pipeline when the abort comes still
 sends its response to the accelerator, with the data it read, but sends
 nothing more to the home.
 
+A request of home ``h`` that waits for a free miss entry when the abort comes
+is not ended by it. It takes an entry after the abort and sends its read-own in
+the new epoch, which is acknowledged as usual.
+
 ``HOME_STATUS.ABORT_BUSY[h]`` reads 1 from the abort until every request of
 home ``h`` that was in the cache has had its response, and ``IRQ_STATUS`` bit
 ``4 + h`` is then set. This happens at every abort, the epoch change of an

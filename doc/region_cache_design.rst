@@ -349,8 +349,15 @@ clears the valid and dirty bits of every set of home h and turns every miss
 entry of home h into an error entry, whose waiters then get error responses in
 order. Operations of home h that were in S0 to S3 when the abort arrived still
 respond to the accelerator, but send no recall answer and no victim, and the
-victim's reservation is given back. ``pipe_regs_abort_busy_o[h]`` stays high until
-the last error response of home h has left S3.
+victim's reservation is given back. A request among them that would allocate a
+miss entry parks instead, so it is retried after the abort like the requests
+already parked. ``pipe_regs_abort_busy_o[h]`` stays high until the last error
+response of home h has left S3.
+
+From ``home_abort_i[h]`` until the abort leaves S1, the miss table offers home h
+no read-own and no acknowledge (``pipe_miss_abort_wait_i[h]``). The port gives
+credits again from the cycle after the abort, and a read-own sent in that
+window would go out in the new epoch for an entry that the abort then ends.
 
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -657,7 +664,9 @@ only, and the port then:
 * logs ``RC_ERR_ABORT`` if the home had a miss or writeback entry in that cycle.
 
 The writeback table reports its homes with an entry on ``wb_home_busy_o``, and
-the miss table reports its own on ``miss_home_busy_i``.
+the miss table reports its homes with an entry on ``miss_home_busy_o``. An
+entry that already gives error responses is not counted, because the abort does
+not end it.
 
 Messages already in the output registers, including beat 1 of a line whose beat
 0 has been loaded, still leave. They carry the old epoch, and a home with a new

@@ -24,6 +24,7 @@ module cha_rc_miss_checker
     input logic                                             miss_wb_reserve_o,
     input logic                                             wb_pipe_reserve_ok_i,
     input cha_rc_miss_update_t                              pipe_miss_update_s1_i,
+    input logic                [RC_HOMES-1:0]               pipe_miss_abort_wait_i,
     input logic                                             miss_pipe_free_s1_o,
     input cha_rc_miss_idx_t    [RC_HOMES-1:0]               offer_entry,
     input cha_rc_miss_idx_t    [RC_HOMES-1:0]               ack_entry,
@@ -45,18 +46,23 @@ module cha_rc_miss_checker
 
   default disable iff (!rst_n);
 
-  // Outbound offers and acknowledges are held until taken
+  // Outbound offers and acknowledges are held until taken or withdrawn by an abort
   for (genvar h = 0; h < RC_HOMES; h++) begin : g_home
     a_read_own_held :
     assert property (miss_home_req_valid_o[h] && !home_miss_req_ready_i[h]
-                     |=> miss_home_req_valid_o[h] && $stable(
+                     |=> pipe_miss_abort_wait_i[h] || (miss_home_req_valid_o[h] && $stable(
         miss_home_req_o[h]
-    ));
+    )));
     a_ack_held :
     assert property (miss_home_ack_valid_o[h] && !home_miss_ack_ready_i[h]
-                     |=> miss_home_ack_valid_o[h] && $stable(
+                     |=> pipe_miss_abort_wait_i[h] || (miss_home_ack_valid_o[h] && $stable(
         miss_home_ack_trk_o[h]
-    ));
+    )));
+
+    // Nothing is offered to a home between its abort and the end of its entries
+    a_quiet_in_abort :
+    assert property (pipe_miss_abort_wait_i[h] |-> !miss_home_req_valid_o[h]
+                     && !miss_home_ack_valid_o[h]);
 
     // A read-own goes with its writeback reservation, once no writeback entry holds the line
     a_read_own_ready :

@@ -44,8 +44,9 @@ module cha_rc_miss
     output logic             miss_pipe_entry_replay_s1_o,
 
     // S1 update
-    input cha_rc_miss_update_t pipe_miss_update_s1_i,
-    input cha_rc_home_t        pipe_miss_abort_home_s1_i,
+    input cha_rc_miss_update_t                pipe_miss_update_s1_i,
+    input cha_rc_home_t                       pipe_miss_abort_home_s1_i,
+    input logic                [RC_HOMES-1:0] pipe_miss_abort_wait_i,
 
     // Writeback table
     input  logic                         wb_pipe_lookup_hit_i,
@@ -68,6 +69,7 @@ module cha_rc_miss
     output logic             [RC_HOMES-1:0]               miss_home_ack_valid_o,
     input  logic             [RC_HOMES-1:0]               home_miss_ack_ready_i,
     output logic             [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
+    output logic             [RC_HOMES-1:0]               miss_home_busy_o,
 
     // Timeouts, errors and status
     input  logic                           regs_all_timeout_tick_i,
@@ -357,6 +359,9 @@ module cha_rc_miss
   end
 
   // Offer read-owns and acknowledges, held steady once shown
+  // Both stop from the home's abort until the pipeline applies it here. The home's credits come
+  // back in that window, and a read-own or acknowledge sent then would be in the new epoch for an
+  // entry that the abort is about to end.
   logic [RC_HOMES-1:0] offer_lock_q;
   cha_rc_miss_idx_t [RC_HOMES-1:0] offer_entry_q;
   logic [RC_HOMES-1:0] ack_lock_q;
@@ -386,10 +391,10 @@ module cha_rc_miss
       end
       if (offer_lock_q[h]) offer_entry[h] = offer_entry_q[h];
       if (ack_lock_q[h]) ack_entry[h] = ack_entry_q[h];
-      miss_home_req_valid_o[h] = offer_lock_q[h] || offer_any[h];
+      miss_home_req_valid_o[h] = (offer_lock_q[h] || offer_any[h]) && !pipe_miss_abort_wait_i[h];
       miss_home_req_o[h].entry = offer_entry[h];
       miss_home_req_o[h].line  = line_q[offer_entry[h]];
-      miss_home_ack_valid_o[h] = ack_lock_q[h] || ack_any[h];
+      miss_home_ack_valid_o[h] = (ack_lock_q[h] || ack_any[h]) && !pipe_miss_abort_wait_i[h];
       miss_home_ack_trk_o[h]   = trk_q[ack_entry[h]];
     end
   end
@@ -419,6 +424,17 @@ module cha_rc_miss
           ack_entry_q[h] <= ack_entry[h];
         end
       end
+    end
+  end
+
+  // Mark the homes with entries that an abort would end
+  // An entry already draining error responses does not count, because an earlier abort or an
+  // error answer ended it.
+  always_comb begin
+    miss_home_busy_o = '0;
+    for (int unsigned e = 0; e < RC_MISS; e++) begin
+      if (valid_q[e] && (kind_q[e] != ENTRY_ERROR))
+        miss_home_busy_o[home_index(entry_home[e])] = 1'b1;
     end
   end
 

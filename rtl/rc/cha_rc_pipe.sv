@@ -34,6 +34,7 @@ module cha_rc_pipe
     output logic             [RC_HOMES-1:0]               miss_home_ack_valid_o,
     input  logic             [RC_HOMES-1:0]               home_miss_ack_ready_i,
     output logic             [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
+    output logic             [RC_HOMES-1:0]               miss_home_busy_o,
 
     // Writeback table
     input  logic                            wb_pipe_reserve_ok_i,
@@ -126,6 +127,7 @@ module cha_rc_pipe
   logic [RC_MISS_W:0] miss_release_count;
   cha_rc_events_t miss_events;
   logic [RC_HOMES-1:0] miss_error_busy;
+  logic [RC_HOMES-1:0] miss_abort_wait;
   cha_rc_s1_op_t s1_q;
   logic s1_valid_q;
   cha_rc_home_t home_s1;
@@ -164,6 +166,7 @@ module cha_rc_pipe
       .miss_pipe_entry_replay_s1_o    (entry_replay_s1),
       .pipe_miss_update_s1_i          (miss_update),
       .pipe_miss_abort_home_s1_i      (home_s1),
+      .pipe_miss_abort_wait_i         (miss_abort_wait),
       .wb_pipe_lookup_hit_i           (wb_pipe_lookup_hit_i),
       .wb_pipe_lookup_entry_i         (wb_pipe_lookup_entry_i),
       .wb_pipe_reserve_ok_i           (wb_pipe_reserve_ok_i),
@@ -182,6 +185,7 @@ module cha_rc_pipe
       .miss_home_ack_valid_o          (miss_home_ack_valid_o),
       .home_miss_ack_ready_i          (home_miss_ack_ready_i),
       .miss_home_ack_trk_o            (miss_home_ack_trk_o),
+      .miss_home_busy_o               (miss_home_busy_o),
       .regs_all_timeout_tick_i        (regs_all_timeout_tick_i),
       .miss_regs_err_valid_o          (miss_regs_err_valid_o),
       .miss_regs_err_rec_o            (miss_regs_err_rec_o),
@@ -293,6 +297,14 @@ module cha_rc_pipe
       .pick_op_s0_o                   (s0_op),
       .pick_abort_pending_o           (abort_pending)
   );
+
+  // Hold the miss table's messages to a home from its abort until S1 has applied it
+  always_comb begin
+    for (int unsigned h = 0; h < RC_HOMES; h++) begin
+      miss_abort_wait[h] = home_abort_i[h] || abort_pending[h]
+          || (abort_s1 && (home_s1 == cha_rc_home_t'(h)));
+    end
+  end
 
   assign pipe_cdc_req_ready_o = take_new;
   assign pipe_home_recall_ready_o = take_recall;
@@ -427,7 +439,9 @@ module cha_rc_pipe
   assign req_join_s1 = is_request_s1 && !req_parked_line_s1 && cam_hit_s1;
   assign req_hit_s1 = is_request_s1 && !req_parked_line_s1 && !cam_hit_s1 && array_hit_s1;
   assign req_miss_s1 = is_request_s1 && !req_parked_line_s1 && !cam_hit_s1 && !array_hit_s1;
-  assign req_alloc_s1 = req_miss_s1 && free_s1 && (is_retry_s1 || !parked_s1);
+  // A request of a home aborted in flight parks instead of taking an entry that the abort would
+  // end, and takes one after the abort like the other parked requests.
+  assign req_alloc_s1 = req_miss_s1 && free_s1 && (is_retry_s1 || !parked_s1) && !killed_s1;
   assign req_park_s1 = is_request_s1 && !is_retry_s1 && (req_parked_line_s1 || (req_miss_s1 && !req_alloc_s1));
 
   // Leave a replay in its entry's list when the entry has missed again

@@ -78,6 +78,7 @@ module cha_rc_top
   logic                  [    RC_HOMES-1:0]                 miss_home_ack_valid;
   logic                  [    RC_HOMES-1:0]                 home_miss_ack_ready;
   logic                  [    RC_HOMES-1:0][  TXN_ID_W-1:0] miss_home_ack_trk;
+  logic                  [    RC_HOMES-1:0]                 miss_home_busy;
 
   // Writeback table and home ports
   logic                  [    RC_HOMES-1:0]                 wb_home_req_valid;
@@ -188,6 +189,7 @@ module cha_rc_top
       .miss_home_ack_valid_o     (miss_home_ack_valid),
       .home_miss_ack_ready_i     (home_miss_ack_ready),
       .miss_home_ack_trk_o       (miss_home_ack_trk),
+      .miss_home_busy_o          (miss_home_busy),
       .wb_pipe_reserve_ok_i      (wb_pipe_reserve_ok),
       .pipe_wb_reserve_o         (pipe_wb_reserve),
       .pipe_wb_release_o         (pipe_wb_release),
@@ -294,6 +296,7 @@ module cha_rc_top
       .wb_home_data_valid_i    (wb_home_data_valid),
       .home_wb_data_ready_o    (home_wb_data_ready),
       .wb_home_data_i          (wb_home_data),
+      .miss_home_busy_i        (miss_home_busy),
       .wb_home_busy_i          (wb_home_busy),
       .regs_home_abort_i       (regs_home_abort),
       .home_abort_o            (home_abort),
