@@ -3,12 +3,37 @@
 set -eu
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
-table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
-work=$repo/build/mutants/draw
 count=${1:-30}
 control=${2:-$((count / 2))}
 seed=${MUTANT_SEED:-cartmel-ha}
-units="ingress tracker snoop_filter snoop_engine mem_if data_buffer region_ctrl"
+
+# Pick the set: the home's units are its RTL folders, the region cache's are listed with their
+# files and tests in rc_units.tsv
+set=${MUTANT_SET:-home}
+case $set in
+  home)
+    table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
+    work=$repo/build/mutants/draw
+    prefix=M
+    test_list=dv/tests/tests.list
+    retired=$(dirname "$table")/retired.tsv
+    units="ingress tracker snoop_filter snoop_engine mem_if data_buffer region_ctrl"
+    ;;
+  rc)
+    table=${MUTANT_TABLE:-$repo/dv/mutants/rc_mutants.tsv}
+    work=$repo/build/mutants/draw_rc
+    prefix=RC
+    test_list=dv/tests/rc_tests.list
+    retired=$(dirname "$table")/rc_retired.tsv
+    survivors=rc_survivors.tsv
+    unit_list=$repo/dv/mutants/rc_units.tsv
+    units=$(awk -F'\t' '!/^#/ && $1 != "unit" && !seen[$1]++ { print $1 }' "$unit_list")
+    ;;
+  *)
+    echo "draw: unknown set $set"
+    exit 1
+    ;;
+esac
 
 # Test that should catch a fault in each unit, and in a few files of their own
 declare -A unit_test=(
@@ -24,6 +49,19 @@ declare -A file_test=(
   [rtl/region_ctrl/cha_regs.sv]=errors
   [rtl/region_ctrl/cha_error_log.sv]=errors
 )
+declare -A unit_files=()
+declare -A file_unit=()
+if [ "$set" = rc ]; then
+  while IFS=$'\t' read -r unit file test; do
+    unit_files[$unit]="${unit_files[$unit]:-} $file"
+    file_unit[$file]=$unit
+    file_test[$file]=$test
+  done < <(awk -F'\t' '!/^#/ && $1 != "unit"' "$unit_list")
+else
+  for unit in $units; do
+    unit_files[$unit]=$(echo rtl/"$unit"/*.sv)
+  done
+fi
 
 mkdir -p "$work"
 cd "$repo"
@@ -33,17 +71,26 @@ if [ ! -f "$table" ]; then
   {
     echo "# Deliberate test bugs. Each row plants one fault in a copy of rtl/ (dv/mutants/run.sh);"
     echo "# none of them is ever applied to rtl/ itself. Drawn by dv/mutants/draw.sh, rows only added."
+    if [ "$set" != home ]; then
+      echo "# Drawn with MUTANT_SET=$set. The test column names the test expected to catch the fault at"
+      echo "# the draw. A row added later with the id of an earlier row plants the same fault and names"
+      echo "# another test for it. The runner counts each id once, as killed if any of its rows kills it."
+      echo "# Faults that survive are recorded with their outcome in $survivors."
+      echo "# A row leaves only when its line is gone from the RTL or its fault does not build. It then"
+      echo "# moves to $(basename "$retired") with its reason."
+    fi
     printf "id\tfile\tline\told\tnew\toperator\tclass\ttest\tseed\n"
   } > "$table"
 fi
-retired=$(dirname "$table")/retired.tsv
 next_id=$(cat "$table" "$retired" 2> /dev/null \
-  | awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 0 }')
+  | awk -F'\t' -v prefix="$prefix" '$1 ~ "^" prefix "[0-9]+$" { n = substr($1, length(prefix) + 1) + 0; if (n > top) top = n } END { print top + 0 }')
 
 # List every line an operator applies to
 echo "draw: listing candidate lines"
 for unit in $units; do
-  python3 dv/mutants/operators.py candidates rtl/"$unit"/*.sv
+  # shellcheck disable=SC2086
+  python3 dv/mutants/operators.py candidates ${unit_files[$unit]} > "$work/candidates.$unit.tsv"
+  cat "$work/candidates.$unit.tsv"
 done > "$work/candidates.tsv"
 echo "draw: $(wc -l < "$work/candidates.tsv") candidate lines"
 
@@ -55,8 +102,7 @@ random_source() {
 draw_class() {
   local class=$1 wanted=$2 taken=0 round=1
   for unit in $units; do
-    awk -F'\t' -v class="$class" -v path="rtl/$unit/" \
-      '$3 == class && index($1, path) == 1' "$work/candidates.tsv" \
+    awk -F'\t' -v class="$class" '$3 == class' "$work/candidates.$unit.tsv" \
       | shuf --random-source=<(random_source "$class$unit") > "$work/$class.$unit"
   done
   while [ "$taken" -lt "$wanted" ]; do
@@ -96,14 +142,14 @@ draw_class() {
 while IFS=$'\t' read -r file line class operators text; do
   operator=$(tr ',' '\n' <<< "$operators" | shuf -n 1 --random-source=<(random_source "$file$line"))
   new=$(python3 dv/mutants/operators.py apply "$operator" <<< "$text")
-  unit=$(cut -d/ -f2 <<< "$file")
+  unit=${file_unit[$file]:-$(cut -d/ -f2 <<< "$file")}
   test=${file_test[$file]:-${unit_test[$unit]}}
-  test_seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests/tests.list)
+  test_seed=$(awk -v t="$test" '$1 == t { print $2; exit }' "$test_list")
   next_id=$((next_id + 1))
-  id=$(printf "M%02d" "$next_id")
+  id=$(printf "%s%02d" "$prefix" "$next_id")
   printf "%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n" \
     "$id" "$file" "$line" "$text" "$new" "$operator" "$class" "$test" "${test_seed:-1}" >> "$table"
   echo "draw: $id $file:$line $class $operator -> $test"
 done < "$work/drawn.tsv"
 
-echo "draw: the last id is now M$next_id"
+echo "draw: the last id is now $prefix$next_id"
