@@ -94,6 +94,10 @@ for unit in $units; do
 done > "$work/candidates.tsv"
 echo "draw: $(wc -l < "$work/candidates.tsv") candidate lines"
 
+# Rows whose lines count as taken
+taken_rows=("$table")
+[ "$set" != home ] && [ -f "$retired" ] && taken_rows+=("$retired")
+
 # Fixed random source for shuf, so a draw can be repeated
 random_source() {
   yes "$seed$1"
@@ -116,11 +120,13 @@ draw_class() {
       local file line
       file=$(cut -f1 <<< "$row")
       line=$(cut -f2 <<< "$row")
-      # Skip a line that an earlier draw already took, also where edits have moved it since
+      # Skip a line that an earlier draw already took, also where edits have moved it since.
+      # Outside the home the retired rows count as taken, so that a fault that does not build
+      # is not drawn again.
       local text
       text=$(cut -f5 <<< "$row")
       if awk -F'\t' -v f="$file" -v l="$line" -v t="$text" \
-        '$2 == f && ($3 == l || $4 == t) { found = 1 } END { exit !found }' "$table"; then
+        '$2 == f && ($3 == l || $4 == t) { found = 1 } END { exit !found }' "${taken_rows[@]}"; then
         continue
       fi
       echo "$row"

@@ -3,9 +3,35 @@
 set -u
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
-table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
-survivors=${MUTANT_SURVIVORS:-$repo/dv/mutants/survivors.tsv}
 work=${1:-$repo/build/mutants}
+
+# Pick the set: the home's table runs on its own top and testbench, the region cache's on its
+# own. MUTANT_UNITS keeps only the rows of the units named, which rc_units.tsv lists for the
+# region cache and which are the RTL folders for the home.
+set=${MUTANT_SET:-home}
+case $set in
+  home)
+    table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
+    survivors=${MUTANT_SURVIVORS:-$repo/dv/mutants/survivors.tsv}
+    prefix=M
+    sim_target=sim
+    top=cha_top
+    unit_list=""
+    ;;
+  rc)
+    table=${MUTANT_TABLE:-$repo/dv/mutants/rc_mutants.tsv}
+    survivors=${MUTANT_SURVIVORS:-$repo/dv/mutants/rc_survivors.tsv}
+    prefix=RC
+    sim_target=rc-sim
+    top=cha_rc_top
+    unit_list=$repo/dv/mutants/rc_units.tsv
+    ;;
+  *)
+    echo "mutants: unknown set $set"
+    exit 1
+    ;;
+esac
+units=${MUTANT_UNITS:-}
 shift || true
 limit=${MUTANT_TIME_LIMIT:-1200}
 jobs=${MUTANT_JOBS:-$(nproc)}
@@ -18,9 +44,11 @@ fi
 
 # Run one test on one copy of rtl/ and print its verdict word. A failed test kills the
 # mutant, the testbench watchdog included; a build error or a wall-clock time-out does not.
+# A testbench that prints no start line has started once its log holds the first line of the
+# log of its run without a fault (MARKER).
 run_test() {
-  local test=$1 seed=$2 rtl=$3 dir=$4
-  local target=(sim TEST="$test")
+  local test=$1 seed=$2 rtl=$3 dir=$4 marker=${5:-}
+  local target=("$sim_target" TEST="$test")
   case "$test" in
     unit:*) test=${test#unit:}; target=(unit UNIT="$test") ;;
   esac
@@ -29,7 +57,8 @@ run_test() {
   local code=$?
   if [ "$code" -eq 124 ]; then
     echo "time-out"
-  elif ! grep -qE "^TEST $test (starting|PASSED|FAILED)" "$dir/sim.log"; then
+  elif ! grep -qE "^TEST $test (starting|PASSED|FAILED|seed [0-9]+: starting)" "$dir/sim.log" \
+    && ! { [ -s "$marker" ] && grep -qxF -f "$marker" "$dir/sim.log"; }; then
     echo "build-error"
   elif [ "$code" -eq 0 ] && grep -q "^TEST $test PASSED" "$dir/sim.log"; then
     echo "passed"
@@ -91,11 +120,13 @@ lines[number - 1] = os.environ["NEW_TEXT"]
 with open(path, "w") as handle:
     handle.write("\n".join(lines))
 EOF
-    sed "s#^rtl/#$copy/rtl/#" "$repo/rtl/cha_top.f" > "$copy/rtl.f"
-    if ! slang -q -f "$copy/rtl.f" --top cha_top > "$copy/build.log" 2>&1; then
+    sed "s#^rtl/#$copy/rtl/#" "$repo/rtl/$top.f" > "$copy/rtl.f"
+    if ! slang -q -f "$copy/rtl.f" --top "$top" > "$copy/build.log" 2>&1; then
       verdict="build-error"
     else
-      verdict=$(run_test "$test" "$seed" "$copy/rtl" "$copy")
+      local marker=""
+      [ "$set" = home ] || marker=$work/baseline_${test#unit:}_$seed/first_line
+      verdict=$(run_test "$test" "$seed" "$copy/rtl" "$copy" "$marker")
       case $verdict in
         failed) verdict="killed" ;;
         passed) verdict="survived" ;;
@@ -106,19 +137,34 @@ EOF
     | tee "$copy.result"
 }
 export -f run_test run_mutant
-export repo work limit
+export repo work limit set sim_target top
 
 # Main body, read whole before it runs
 main() {
   # Select the rows to run. A fault keeps its id on the rows added for it later, and each row is
   # run under a label of its own (M06, M06+1, ...)
   selected=$work/selected.tsv
-  awk -F'\t' -v OFS='\t' '$1 ~ /^M[0-9]+$/ { n = seen[$1]++; $1 = n ? $1 "+" n : $1; print }' \
+  awk -F'\t' -v OFS='\t' -v prefix="$prefix" \
+    '$1 ~ "^" prefix "[0-9]+$" { n = seen[$1]++; $1 = n ? $1 "+" n : $1; print }' \
     "$table" | while IFS=$'\t' read -r label rest; do
     if [ "$#" -eq 0 ] || printf '%s\n' "$@" | grep -qx "${label%+*}"; then
       printf '%s\t%s\n' "$label" "$rest"
     fi
   done > "$selected"
+  if [ -n "$units" ]; then
+    while IFS=$'\t' read -r label file rest; do
+      if [ -n "$unit_list" ]; then
+        unit=$(awk -F'\t' -v file="$file" '$2 == file { print $1; exit }' "$unit_list")
+      else
+        unit=$(cut -d/ -f2 <<< "$file")
+      fi
+      case " $units " in
+        *" $unit "*) printf '%s\t%s\t%s\n' "$label" "$file" "$rest" ;;
+      esac
+    done < "$selected" > "$selected.units"
+    mv "$selected.units" "$selected"
+    echo "mutants: $(wc -l < "$selected") rows of the units $units"
+  fi
 
   # Check that every test they name passes without a fault
   baseline_failed=""
@@ -129,13 +175,14 @@ main() {
     rm -rf "$dir"
     mkdir -p "$dir"
     verdict=$(run_test "$test" "$seed" "$repo/rtl" "$dir")
+    head -n 1 "$dir/sim.log" > "$dir/first_line"
     echo "mutants: baseline $test seed $seed $verdict"
     [ "$verdict" = "passed" ] || baseline_failed="$baseline_failed $test:$seed"
   done
 
   # Run the rows, several at once
   total_start=$(date +%s)
-  rm -f "$work"/M*.result
+  rm -f "$work"/"$prefix"*.result
   while IFS=$'\t' read -r id file line old new operator class test seed; do
     case " $baseline_failed " in
       *" $test:$seed "*)
@@ -149,7 +196,7 @@ main() {
 
   # Summary, one verdict a fault: killed if any of its rows kills it, else survived if any row
   # ran to the end, else the first row's verdict
-  rows=$(cat "$work"/M*.result 2> /dev/null)
+  rows=$(cat "$work"/"$prefix"*.result 2> /dev/null)
   results=$(awk '{
       id = $1; sub(/\+.*/, "", id)
       if (!(id in verdict)) { order[++n] = id; verdict[id] = $2; line[id] = $0 }
