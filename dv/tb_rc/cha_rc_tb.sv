@@ -160,6 +160,7 @@ module cha_rc_tb;
       $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, watchdog_limit);
 
   `include "cha_rc_tb_steps.svh"
+  `include "cha_rc_tb_tests_mutants.svh"
   `include "cha_rc_tb_tests.svh"
 
   // Both resets fall just after time zero, so the design sees an asserting edge whatever state it

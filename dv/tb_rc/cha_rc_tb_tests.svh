@@ -941,6 +941,7 @@
       "rc_recall_latency": test_recall_latency();
       "rc_recall_rate": test_recall_rate();
       "rc_pipe_latency": test_pipe_latency();
+      "rc_errlog_lost_count": test_errlog_lost_count();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
