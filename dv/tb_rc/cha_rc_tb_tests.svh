@@ -942,6 +942,8 @@
       "rc_recall_rate": test_recall_rate();
       "rc_pipe_latency": test_pipe_latency();
       "rc_errlog_lost_count": test_errlog_lost_count();
+      "rc_abort_cmd_acks_held": test_abort_acks_held(0);
+      "rc_abort_epoch_acks_held": test_abort_acks_held(1);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

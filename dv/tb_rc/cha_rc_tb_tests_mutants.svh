@@ -60,3 +60,50 @@
     foreach (lines[i]) send(ACC_LOAD, lines[i], i % 2);
     drain(3000, "loads after the lost records");
   endtask
+
+  // Home abort while filled misses still hold their acknowledges
+  // The home takes no acknowledge, so every filled miss keeps its entry until the abort, and the
+  // misses after the abort must still get their writeback reservations.
+  task automatic test_abort_acks_held(bit by_epoch);
+    cha_line_t held[$];
+    cha_line_t after[$];
+    int unsigned victim_home;
+    victim_home = (RC_HOMES > 2) ? 2 : 0;
+    start(1.0);
+    homes[victim_home].in_ready_per_mille = 0;
+    for (int s = 0; s < 8; s++) add_set_lines(held, victim_home, 40 + s, 2, 800);
+    foreach (held[i]) send(ACC_LOAD, held[i], i % 2);
+    drain(3000, "misses whose acknowledges are held");
+    wait_cycles(20);
+    note($sformatf("home %0d aborted with %0d filled misses", victim_home, held.size()));
+
+    // Abort by a new epoch, with the acknowledges still held
+    if (by_epoch) begin
+      scoreboard.abort_home(victim_home);
+      homes[victim_home].enable();
+      wait_cycles(REGION_CREDITS + 4);
+      homes[victim_home].in_ready_per_mille = 1000;
+    end
+
+    // Abort by the register command, then fail the home as its timer would. The reference reloads
+    // the home's lines after the failure, which poisons the lines the cache held.
+    if (!by_epoch) begin
+      apb.write(RC_REG_HOME_CMD, 32'h1 << victim_home);
+      homes[victim_home].fail_now();
+      homes[victim_home].in_ready_per_mille = 1000;
+      wait_cycles(2);
+      scoreboard.abort_home(victim_home);
+      wait_cycles(100);
+      apb.expect_read(RC_REG_HOME_STATUS, 0, 32'hf, "ABORT_BUSY after the abort");
+      homes[victim_home].enable();
+      wait_cycles(REGION_CREDITS + 4);
+    end
+
+    // Misses on every home, the aborted one included, with dirty victims
+    for (int h = 0; h < RC_HOMES; h++)
+      for (int s = 0; s < 4; s++) add_set_lines(after, h, 40 + s, RC_WAYS + 2, 900);
+    foreach (after[i]) send(ACC_STORE, after[i], i % 2);
+    drain(20000, "misses after the abort");
+    foreach (held[i]) send(ACC_LOAD, held[i], 0);
+    drain(5000, "lines of the aborted home read again");
+  endtask
