@@ -19,9 +19,8 @@ module cha_tracker
   output cha_port_t    [NUM_TRACKERS-1:0] trk_ing_dat_port_o,
 
   // Data buffer
-  input  logic                        dbuf_trk_beat_valid_q_i,
-  input  cha_trk_t                    dbuf_trk_beat_slot_q_i,
-  input  logic     [      BEAT_W-1:0] dbuf_trk_beat_num_q_i,
+  input  logic     [       BEATS-1:0] dbuf_trk_beat_valid_q_i,
+  input  cha_trk_t [       BEATS-1:0] dbuf_trk_beat_slot_q_i,
   output logic     [NUM_TRACKERS-1:0] trk_dbuf_clear_o,
   output logic     [NUM_TRACKERS-1:0] trk_dbuf_poison_o,
 
@@ -448,6 +447,31 @@ module cha_tracker
   logic [NUM_TRACKERS-1:0] write_load;
   logic                    write_take_unused;
   logic                    write_inject_unused;
+  logic [NUM_TRACKERS-1:0] write_walk;
+  logic [NUM_TRACKERS-1:0] write_pick_req;
+  logic                    write_shared;
+  logic                    write_walk_turn_q;
+
+  // Share the writeback buffer between walk copies and the others
+  // While both kinds wait, they take turns, because a dirty drain under load is bound by W and
+  // would otherwise take most of it from the running regions.
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      write_walk[entry] = entry_q[entry].walk;
+    end
+  end
+
+  assign write_shared = ((write_req & write_walk) != '0) && ((write_req & ~write_walk) != '0);
+  assign write_pick_req = !write_shared ? write_req :
+                          (write_walk_turn_q ? (write_req & write_walk) : (write_req & ~write_walk));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_walk_turn_q <= 1'b0;
+    end else if (write_load != '0) begin
+      write_walk_turn_q <= ((write_load & write_walk) == '0);
+    end
+  end
 
   cha_tracker_issue #(
     .N   (NUM_TRACKERS),
@@ -456,7 +480,7 @@ module cha_tracker
   ) u_write_issue (
     .clk           (clk),
     .rst_n         (rst_n),
-    .req_i         (write_req),
+    .req_i         (write_pick_req),
     .payload_i     (write_payload),
     .inject_valid_i(1'b0),
     .inject_i      ('0),
@@ -561,6 +585,22 @@ module cha_tracker
   assign trk_sf_vic_free_valid_q_o = victim_free_valid_q;
   assign trk_sf_vic_free_slot_q_o  = victim_free_slot_q;
 
+  // Match inbound beats to entries
+  // The data buffer reports a slot in one bank at most in a cycle.
+  logic [NUM_TRACKERS-1:0][ BEATS-1:0] beat_hit;
+  logic [NUM_TRACKERS-1:0][BEAT_W-1:0] beat_hit_num;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      beat_hit_num[entry] = '0;
+      for (int unsigned bank = 0; bank < BEATS; bank++) begin
+        beat_hit[entry][bank] = dbuf_trk_beat_valid_q_i[bank] &&
+                                (dbuf_trk_beat_slot_q_i[bank] == cha_trk_t'(entry));
+        if (beat_hit[entry][bank]) beat_hit_num[entry] = BEAT_W'(bank);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Entries
   // ---------------------------------------------------------------------------
@@ -604,8 +644,8 @@ module cha_tracker
       .response_take_i(response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
       .response_kind_i(trk_rsp_cmd_o.kind),
       .data_sent_i(rsp_trk_dat_sent_q_i[entry]),
-      .beat_i(dbuf_trk_beat_valid_q_i && (dbuf_trk_beat_slot_q_i == cha_trk_t'(entry))),
-      .beat_num_i(dbuf_trk_beat_num_q_i),
+      .beat_i(beat_hit[entry] != '0),
+      .beat_num_i(beat_hit_num[entry]),
       .write_load_i(write_load[entry]),
       .write_done_i(mem_trk_wr_done_valid_i && (mem_trk_wr_done_slot_i == cha_trk_t'(entry))),
       .ack_i(ack_hit[entry]),
