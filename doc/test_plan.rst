@@ -1095,3 +1095,206 @@ restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
        snoops or recalls also carries another action, a park or an allocation
        wait. ``M36_guarantee.sby`` proves that guarantee at the formal size
        across the snoop filter, the tracker and the ingress.
+
+Region cache mutants
+--------------------
+
+The region cache has its own table of 30 deliberate test bugs,
+``dv/mutants/rc_mutants.tsv`` (ids ``RC01`` onwards), drawn by the same script
+with ``MUTANT_SET=rc``. Its units and their files are listed in
+``dv/mutants/rc_units.tsv`` together with the test first expected to catch a
+fault in each file. The draw takes 15 lines in control logic and 15 in data
+paths, round-robin over the units. The faults are planted in a copy of ``rtl/``
+only, and each row runs its test on the region cache testbench (``make rc-sim``)
+or on a unit testbench (``unit:NAME``). A row added later with the id of an
+earlier row names another test that catches the same fault.
+
+Use ``MUTANT_SET=rc bash dv/mutants/run.sh DIR [ID...]`` to run the table, and
+``MUTANT_UNITS`` to keep the rows of some units only. A unit's share runs in
+``make mutants`` once its own tests pass, and ``RC_MUTANT_UNITS`` in the
+``Makefile`` names those units. The shares of ``cha_rc_cdc``, ``cha_rc_home``
+and ``cha_rc_regs`` run there now. The shares of ``cha_rc_pipe``,
+``cha_rc_arrays`` and ``cha_rc_miss`` wait for ``unit:cha_rc_core_tb``, which
+fails in ``dv/tests/rc_units.list`` because it prints no verdict line. The share
+of ``cha_rc_wb`` waits until the known issue ``rc_stream_two_beats`` is traced
+to a unit, because clean victims hold writeback entries in that test.
+
+``RC03`` selected the RAM macro in ``cha_ram_1rw`` and did not build, so it was
+moved to ``dv/mutants/rc_retired.tsv`` and ``RC31`` was drawn in its place. The
+draw counts the lines of retired rows as taken, so a fault that does not build
+is not drawn again.
+
+The table below gives the verdicts of ``MUTANT_SET=rc MUTANT_JOBS=3 bash
+dv/mutants/run.sh`` on every row: 25 faults killed and 5 survivors. A survivor
+is recorded with its reason in ``dv/mutants/rc_survivors.tsv``.
+``dv/mutants/proofs/rc_prove.sh`` runs the ``eqy`` files ``rc_RC*.eqy`` in the
+same way as the home's proofs, and none of them has ended with a result yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 14 52
+
+   * - Fault
+     - Unit
+     - Class
+     - Verdict
+     - Test
+   * - RC01
+     - ``cha_rc_cdc``
+     - control
+     - killed
+     - ``unit:cha_rc_cdc_tb``
+   * - RC02
+     - ``cha_rc_pipe``
+     - control
+     - survives
+     - none; the output drives nothing at the top level (``rc_RC02.eqy``)
+   * - RC04
+     - ``cha_rc_miss``
+     - control
+     - survives
+     - none; the flag is read only after it is loaded (``rc_RC04.eqy``)
+   * - RC05
+     - ``cha_rc_wb``
+     - control
+     - killed
+     - ``rc_random_r100``
+   * - RC06
+     - ``cha_rc_home``
+     - control
+     - killed
+     - ``unit:cha_rc_home_port_tb``
+   * - RC07
+     - ``cha_rc_regs``
+     - control
+     - killed
+     - ``unit:cha_rc_regs_tb``
+   * - RC08
+     - ``cha_rc_cdc``
+     - control
+     - killed
+     - ``unit:cha_rc_cdc_tb``
+   * - RC09
+     - ``cha_rc_pipe``
+     - control
+     - killed
+     - ``rc_random_r100``
+   * - RC10
+     - ``cha_rc_arrays``
+     - control
+     - killed
+     - ``rc_a1_ack_at_limit``
+   * - RC11
+     - ``cha_rc_miss``
+     - control
+     - killed
+     - ``rc_random_r100``
+   * - RC12
+     - ``cha_rc_wb``
+     - control
+     - killed
+     - ``rc_random_r100``
+   * - RC13
+     - ``cha_rc_home``
+     - control
+     - killed
+     - ``rc_reset_traffic``
+   * - RC14
+     - ``cha_rc_regs``
+     - control
+     - killed
+     - ``unit:cha_rc_regs_tb``
+   * - RC15
+     - ``cha_rc_cdc``
+     - control
+     - killed
+     - ``rc_reset_first_cycle``
+   * - RC16
+     - ``cha_rc_cdc``
+     - data
+     - killed
+     - ``unit:cha_rc_cdc_tb``
+   * - RC17
+     - ``cha_rc_pipe``
+     - data
+     - killed
+     - ``rc_random_r100``
+   * - RC18
+     - ``cha_rc_miss``
+     - data
+     - killed
+     - ``rc_random_r100``
+   * - RC19
+     - ``cha_rc_wb``
+     - data
+     - survives
+     - none; the flag is cleared at allocation (``rc_RC19.eqy``)
+   * - RC20
+     - ``cha_rc_home``
+     - data
+     - killed
+     - ``unit:cha_rc_home_port_tb``
+   * - RC21
+     - ``cha_rc_regs``
+     - data
+     - survives
+     - none; only an APB access without a setup phase sees it
+   * - RC22
+     - ``cha_rc_cdc``
+     - data
+     - killed
+     - ``unit:cha_rc_cdc_tb``
+   * - RC23
+     - ``cha_rc_pipe``
+     - data
+     - killed
+     - ``rc_random_r100``
+   * - RC24
+     - ``cha_rc_miss``
+     - data
+     - killed
+     - ``rc_abort_cmd_acks_held``
+   * - RC25
+     - ``cha_rc_wb``
+     - data
+     - killed
+     - ``rc_a3_recall_held_victim``
+   * - RC26
+     - ``cha_rc_home``
+     - data
+     - killed
+     - ``unit:cha_rc_home_port_tb``
+   * - RC27
+     - ``cha_rc_regs``
+     - data
+     - killed
+     - ``rc_errlog_lost_count``
+   * - RC28
+     - ``cha_rc_cdc``
+     - data
+     - killed
+     - ``unit:cha_rc_cdc_tb``
+   * - RC29
+     - ``cha_rc_pipe``
+     - data
+     - survives
+     - none; the flag is written in the first cycle after reset (``rc_RC29.eqy``)
+   * - RC30
+     - ``cha_rc_miss``
+     - data
+     - killed
+     - ``rc_random_r100``
+   * - RC31
+     - ``cha_rc_pipe``
+     - control
+     - killed
+     - ``rc_random_r100``
+
+Two region cache tests were written for these faults. ``rc_errlog_lost_count``
+sends 33,600 and then 65,600 unexpected responses from the homes and reads the
+lost count of ``ERRLOG_STATUS`` past half its range and at its saturation.
+``rc_abort_cmd_acks_held`` aborts a home by ``HOME_CMD`` while its filled misses
+cannot send their acknowledges, and then checks that misses on every home still
+complete. Its twin ``rc_abort_epoch_acks_held`` aborts the home by a new epoch
+instead. It fails, because an ``RSP_ACK`` that the home has not taken leaves
+after the epoch change with the old epoch, and it is marked known-issue.
