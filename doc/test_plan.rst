@@ -1148,12 +1148,12 @@ same way as the home's proofs, and none of them has ended with a result yet.
      - ``cha_rc_pipe``
      - control
      - survives
-     - none; the output drives nothing at the top level (``rc_RC02.eqy``)
+     - none, the output drives nothing at the top level (``rc_RC02.eqy``)
    * - RC04
      - ``cha_rc_miss``
      - control
      - survives
-     - none; the flag is read only after it is loaded (``rc_RC04.eqy``)
+     - none, the flag is read only after it is loaded (``rc_RC04.eqy``)
    * - RC05
      - ``cha_rc_wb``
      - control
@@ -1228,7 +1228,7 @@ same way as the home's proofs, and none of them has ended with a result yet.
      - ``cha_rc_wb``
      - data
      - survives
-     - none; the flag is cleared at allocation (``rc_RC19.eqy``)
+     - none, the flag is cleared at allocation (``rc_RC19.eqy``)
    * - RC20
      - ``cha_rc_home``
      - data
@@ -1238,7 +1238,7 @@ same way as the home's proofs, and none of them has ended with a result yet.
      - ``cha_rc_regs``
      - data
      - survives
-     - none; only an APB access without a setup phase sees it
+     - none, only an APB access without a setup phase sees it
    * - RC22
      - ``cha_rc_cdc``
      - data
@@ -1278,7 +1278,7 @@ same way as the home's proofs, and none of them has ended with a result yet.
      - ``cha_rc_pipe``
      - data
      - survives
-     - none; the flag is written in the first cycle after reset (``rc_RC29.eqy``)
+     - none, the flag is written in the first cycle after reset (``rc_RC29.eqy``)
    * - RC30
      - ``cha_rc_miss``
      - data
