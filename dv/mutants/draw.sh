@@ -9,8 +9,8 @@ seed=${MUTANT_SEED:-cartmel-ha}
 
 # Pick the set: the home's units are its RTL folders, the region cache's are listed with their
 # files and tests in rc_units.tsv
-set=${MUTANT_SET:-home}
-case $set in
+mutant_set=${MUTANT_SET:-home}
+case $mutant_set in
   home)
     table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
     work=$repo/build/mutants/draw
@@ -30,7 +30,7 @@ case $set in
     units=$(awk -F'\t' '!/^#/ && $1 != "unit" && !seen[$1]++ { print $1 }' "$unit_list")
     ;;
   *)
-    echo "draw: unknown set $set"
+    echo "draw: unknown set $mutant_set"
     exit 1
     ;;
 esac
@@ -51,7 +51,7 @@ declare -A file_test=(
 )
 declare -A unit_files=()
 declare -A file_unit=()
-if [ "$set" = rc ]; then
+if [ "$mutant_set" = rc ]; then
   while IFS=$'\t' read -r unit file test; do
     unit_files[$unit]="${unit_files[$unit]:-} $file"
     file_unit[$file]=$unit
@@ -71,8 +71,8 @@ if [ ! -f "$table" ]; then
   {
     echo "# Deliberate test bugs. Each row plants one fault in a copy of rtl/ (dv/mutants/run.sh);"
     echo "# none of them is ever applied to rtl/ itself. Drawn by dv/mutants/draw.sh, rows only added."
-    if [ "$set" != home ]; then
-      echo "# Drawn with MUTANT_SET=$set. The test column names the test expected to catch the fault at"
+    if [ "$mutant_set" != home ]; then
+      echo "# Drawn with MUTANT_SET=$mutant_set. The test column names the test expected to catch the fault at"
       echo "# the draw. A row added later with the id of an earlier row plants the same fault and names"
       echo "# another test for it. The runner counts each id once, as killed if any of its rows kills it."
       echo "# Faults that survive are recorded with their outcome in $survivors."
@@ -96,7 +96,7 @@ echo "draw: $(wc -l < "$work/candidates.tsv") candidate lines"
 
 # Rows whose lines count as taken
 taken_rows=("$table")
-[ "$set" != home ] && [ -f "$retired" ] && taken_rows+=("$retired")
+[ "$mutant_set" != home ] && [ -f "$retired" ] && taken_rows+=("$retired")
 
 # Fixed random source for shuf, so a draw can be repeated
 random_source() {

@@ -8,8 +8,8 @@ work=${1:-$repo/build/mutants}
 # Pick the set: the home's table runs on its own top and testbench, the region cache's on its
 # own. MUTANT_UNITS keeps only the rows of the units named, which rc_units.tsv lists for the
 # region cache and which are the RTL folders for the home.
-set=${MUTANT_SET:-home}
-case $set in
+mutant_set=${MUTANT_SET:-home}
+case $mutant_set in
   home)
     table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
     survivors=${MUTANT_SURVIVORS:-$repo/dv/mutants/survivors.tsv}
@@ -27,7 +27,7 @@ case $set in
     unit_list=$repo/dv/mutants/rc_units.tsv
     ;;
   *)
-    echo "mutants: unknown set $set"
+    echo "mutants: unknown set $mutant_set"
     exit 1
     ;;
 esac
@@ -125,7 +125,7 @@ EOF
       verdict="build-error"
     else
       local marker=""
-      [ "$set" = home ] || marker=$work/baseline_${test#unit:}_$seed/first_line
+      [ "$mutant_set" = home ] || marker=$work/baseline_${test#unit:}_$seed/first_line
       verdict=$(run_test "$test" "$seed" "$copy/rtl" "$copy" "$marker")
       case $verdict in
         failed) verdict="killed" ;;
@@ -137,7 +137,7 @@ EOF
     | tee "$copy.result"
 }
 export -f run_test run_mutant
-export repo work limit set sim_target top
+export repo work limit mutant_set sim_target top
 
 # Main body, read whole before it runs
 main() {
