@@ -908,6 +908,7 @@
   endtask
 
   task automatic run_test(string name);
+    bit found;
     case (name)
       "rc_random_r025": test_random(0.25, 1500, 0);
       "rc_random_r050": test_random(0.5, 2500, 0);
@@ -944,6 +945,9 @@
       "rc_errlog_lost_count": test_errlog_lost_count();
       "rc_abort_cmd_acks_held": test_abort_acks_held(0);
       "rc_abort_epoch_acks_held": test_abort_acks_held(1);
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        run_model_test(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
   endtask
