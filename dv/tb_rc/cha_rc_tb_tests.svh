@@ -945,6 +945,7 @@
       "rc_errlog_lost_count": test_errlog_lost_count();
       "rc_abort_cmd_acks_held": test_abort_acks_held(0);
       "rc_abort_epoch_acks_held": test_abort_acks_held(1);
+      "rc_reset_errlog": test_reset_errlog();
       default: begin
         run_model_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);

@@ -107,3 +107,25 @@
     foreach (held[i]) send(ACC_LOAD, held[i], 0);
     drain(5000, "lines of the aborted home read again");
   endtask
+
+  // Whole reset in mid-traffic, then an empty error log before the homes are enabled
+  // The homes send nothing between the reset and their enable, so no record may appear there.
+  task automatic test_reset_errlog();
+    lively_homes();
+    start(0.9);
+    for (int round = 0; round < 3; round++) begin
+      random_traffic(600);
+      wait_cycles(700 + 300 * round);
+      note("whole reset in mid-traffic");
+      reset_all();
+      scoreboard.fabric_reset();
+      foreach (ref_model.lines[line]) ref_model.reload_from_memory(line);
+      wait_cycles(20);
+      apb.expect_read(RC_REG_ERRLOG_STATUS, 0, '1, "error log after the reset");
+      enable_homes();
+      enable_port();
+    end
+    random_traffic(400);
+    wait_sent(40000);
+    drain(30000, "after the resets");
+  endtask
