@@ -5,12 +5,12 @@
 # box, the same on both sides.
 
 [gold]
-read_slang --empty-blackboxes -F @GOLD_BOX_LIST@ --top cha_rc_wb
+read_slang -D CHA_FORMAL_SIZE --empty-blackboxes -F @GOLD_BOX_LIST@ --top cha_rc_wb
 prep -top cha_rc_wb
 flatten
 
 [gate]
-read_slang --empty-blackboxes -F @GATE_BOX_LIST@ --top cha_rc_wb
+read_slang -D CHA_FORMAL_SIZE --empty-blackboxes -F @GATE_BOX_LIST@ --top cha_rc_wb
 prep -top cha_rc_wb
 flatten
 

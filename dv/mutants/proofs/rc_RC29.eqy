@@ -2,18 +2,21 @@
 #
 # The flag matters only with the stage valid, which resets to 0, and the stage loads or clears
 # the flag in the first cycle after reset. The stage flags and the kill flag of the next stage,
-# which copies it every cycle, are left unmatched so that the proof carries them together.
+# which copies it every cycle, are left unmatched so that the proof carries them together. The
+# tag, state and data arrays are a black box, the same on both sides.
 
 [gold]
 read_slang -D CHA_FORMAL_SIZE -F @GOLD_LIST@ --top cha_rc_pipe
+hierarchy -top cha_rc_pipe
+blackbox cha_rc_arrays
 prep -top cha_rc_pipe
-memory_map
 flatten
 
 [gate]
 read_slang -D CHA_FORMAL_SIZE -F @GATE_LIST@ --top cha_rc_pipe
+hierarchy -top cha_rc_pipe
+blackbox cha_rc_arrays
 prep -top cha_rc_pipe
-memory_map
 flatten
 
 [match cha_rc_pipe]
