@@ -1226,7 +1226,11 @@ The table below gives the verdicts of ``MUTANT_SET=rc MUTANT_JOBS=3 bash
 dv/mutants/run.sh`` on every row: 25 faults killed and 5 survivors. A survivor
 is recorded with its reason in ``dv/mutants/rc_survivors.tsv``.
 ``dv/mutants/proofs/rc_prove.sh`` runs the ``eqy`` files ``rc_RC*.eqy`` in the
-same way as the home's proofs, and none of them has ended with a result yet.
+same way as the home's proofs. None of them proves its fault yet. The proof of
+``RC19`` ends with three partitions unknown and that of ``RC04`` with 19, because
+the induction starts the unmatched flags of the two copies from different
+values in entries that are in use. The proofs of ``RC02`` and ``RC29`` have not
+been run to a result.
 
 .. list-table::
    :header-rows: 1
@@ -1296,7 +1300,7 @@ same way as the home's proofs, and none of them has ended with a result yet.
      - ``cha_rc_home``
      - control
      - killed
-     - ``rc_reset_traffic``
+     - ``rc_reset_errlog``
    * - RC14
      - ``cha_rc_regs``
      - control
@@ -1388,7 +1392,7 @@ same way as the home's proofs, and none of them has ended with a result yet.
      - killed
      - ``rc_random_r100``
 
-Two region cache tests were written for these faults. ``rc_errlog_lost_count``
+Three region cache tests were written for these faults. ``rc_errlog_lost_count``
 sends 33,600 and then 65,600 unexpected responses from the homes and reads the
 lost count of ``ERRLOG_STATUS`` past half its range and at its saturation.
 ``rc_abort_cmd_acks_held`` aborts a home by ``HOME_CMD`` while its filled misses
@@ -1396,3 +1400,7 @@ cannot send their acknowledges, and then checks that misses on every home still
 complete. Its twin ``rc_abort_epoch_acks_held`` aborts the home by a new epoch
 instead. It fails, because an ``RSP_ACK`` that the home has not taken leaves
 after the epoch change with the old epoch, and it is marked known-issue.
+``rc_reset_errlog`` resets the whole cache three times in mid-traffic and
+reads ``ERRLOG_STATUS`` before the homes are enabled again, when no record may
+have entered the log. ``rc_reset_traffic`` caught ``RC13`` before the pipeline
+changes of the same day and no longer does, so ``RC13`` has a row for each.
