@@ -1402,5 +1402,6 @@ instead. It fails, because an ``RSP_ACK`` that the home has not taken leaves
 after the epoch change with the old epoch, and it is marked known-issue.
 ``rc_reset_errlog`` resets the whole cache three times in mid-traffic and
 reads ``ERRLOG_STATUS`` before the homes are enabled again, when no record may
-have entered the log. ``rc_reset_traffic`` caught ``RC13`` before the pipeline
-changes of the same day and no longer does, so ``RC13`` has a row for each.
+have entered the log. ``rc_reset_traffic`` caught ``RC13`` on an earlier
+pipeline and no longer does, because the traffic before its resets changed, so
+``RC13`` has a row for each.
