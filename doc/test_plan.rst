@@ -1210,12 +1210,12 @@ earlier row names another test that catches the same fault.
 Use ``MUTANT_SET=rc bash dv/mutants/run.sh DIR [ID...]`` to run the table, and
 ``MUTANT_UNITS`` to keep the rows of some units only. A unit's share runs in
 ``make mutants`` once its own tests pass, and ``RC_MUTANT_UNITS`` in the
-``Makefile`` names those units. The shares of ``cha_rc_cdc``, ``cha_rc_home``
-and ``cha_rc_regs`` run there now. The shares of ``cha_rc_pipe``,
-``cha_rc_arrays`` and ``cha_rc_miss`` wait for ``unit:cha_rc_core_tb``, which
-fails in ``dv/tests/rc_units.list`` because it prints no verdict line. The share
-of ``cha_rc_wb`` waits until the known issue ``rc_stream_two_beats`` is traced
-to a unit, because clean victims hold writeback entries in that test.
+``Makefile`` names those units. Every unit testbench of
+``dv/tests/rc_units.list`` and every test of ``dv/tests/rc_tests.list`` passes
+except ``rc_abort_epoch_acks_held``, whose fault lies in the home port's
+response register. The shares of ``cha_rc_cdc``, ``cha_rc_pipe``,
+``cha_rc_arrays``, ``cha_rc_miss``, ``cha_rc_wb`` and ``cha_rc_regs`` therefore
+run in ``make mutants``, and the share of ``cha_rc_home`` waits for that test.
 
 ``RC03`` selected the RAM macro in ``cha_ram_1rw`` and did not build, so it was
 moved to ``dv/mutants/rc_retired.tsv`` and ``RC31`` was drawn in its place. The
