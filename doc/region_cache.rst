@@ -373,7 +373,11 @@ aborts home ``h``:
 * every line of home ``h``'s quarter of the sets becomes Invalid, dirty or not,
   so its data is lost;
 * the recalls of home ``h`` queued in the cache are dropped unanswered, and the
-  credit count of home ``h`` is zero.
+  credit count of home ``h`` is zero;
+* a response or data beat presented to home ``h`` and not yet taken is
+  withdrawn in the cycle after the abort, since the home has discarded the
+  transactions of its old epoch. This is the one case in which a valid of the
+  cache falls without a transfer.
 
 An operation of home ``h`` already in the pipeline when the abort comes still
 sends its response to the accelerator, with the data it read, but sends

@@ -80,18 +80,22 @@ module cha_rc_home_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (epoch_i == epoch_q) |-> int'(credit_count_o) <= credits_base);
 
-  // Valid and ready toward the home
+  // Valid and ready toward the home; an abort withdraws what is still presented
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_out_valid_o && !rsp_out_ready_i |=> rsp_out_valid_o && $stable(
+    rsp_out_valid_o && !rsp_out_ready_i && !abort_o |=> abort_o || (rsp_out_valid_o && $stable(
       rsp_out_o
-  ));
+  )));
 
   a_dat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dat_out_valid_o && !dat_out_ready_i |=> dat_out_valid_o && $stable(
+    dat_out_valid_o && !dat_out_ready_i && !abort_o |=> abort_o || (dat_out_valid_o && $stable(
       dat_out_o
-  ));
+  )));
+
+  a_abort_withdraws :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_o |=> !rsp_out_valid_o && !dat_out_valid_o);
 
   // A message carries the epoch of the cycle it is first presented
   a_rsp_epoch :

@@ -332,6 +332,8 @@ module cha_rc_home_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_out_valid_q <= 1'b0;
+    end else if (abort_o) begin
+      rsp_out_valid_q <= 1'b0;
     end else if (answer_rsp_now || ack_now) begin
       rsp_out_valid_q <= 1'b1;
     end else if (rsp_out_ready_i) begin
@@ -353,7 +355,8 @@ module cha_rc_home_port
 
   // Outbound data: recall answer data, then writeback data
   // Beat 1 of a line waits in its own register from the cycle beat 0 is loaded, so an answer
-  // frees at once and an abort never leaves half a line.
+  // frees at once. An abort withdraws what is still presented, because every message carries
+  // the new epoch from the abort on and the home has discarded the old epoch's transactions.
   logic dat_out_valid_q;
   cha_dat_t dat_out_q;
   logic beat1_valid_q;
@@ -391,6 +394,9 @@ module cha_rc_home_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dat_out_valid_q <= 1'b0;
+      beat1_valid_q   <= 1'b0;
+    end else if (abort_o) begin
       dat_out_valid_q <= 1'b0;
       beat1_valid_q   <= 1'b0;
     end else begin
