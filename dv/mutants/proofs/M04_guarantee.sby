@@ -6,33 +6,35 @@
 # decisions and victims are taken as the tracker's bound checker asserts them in simulation, and
 # region control reports a failure to both units at once, as it does at the top level.
 #
-# Task formal also assumes that a requester answers only a snoop or recall it has taken at its
-# port, and proves the guarantee by k-induction with the invariants of the harness. Task open
-# drops that assumption, which the snoop engine now enforces by dropping an answer to a recall
-# still queued at its port; its outcome is recorded in survivors.tsv. Task product
-# runs only when named. It tries the induction of task formal at the product size and ends with
-# an induction counterexample to one of the harness invariants, which are fitted to the formal
-# size, so the guarantee is not proved there.
+# Both default tasks prove the guarantee by k-induction with the invariants of the harness and of
+# cha_tracker_invariants.sv. Task formal also assumes that a requester answers only a snoop or
+# recall it has taken at its port. Task open drops that assumption, because the snoop engine
+# drops an answer to a recall still queued at its port. Task product runs only when named. It
+# tries the induction of task formal at the product size and ends with an induction
+# counterexample to one of the harness invariants, which are fitted to the formal size, so the
+# guarantee is not proved there. Task reach covers, in the environment of task open, a recall
+# queued or outstanding to a region and an answer to a recall still queued at its port.
 
 [tasks]
 formal: default
 open: default
+reach: default
 product
 
 [options]
-mode prove
-formal: depth 3
-product: depth 3
+~reach: mode prove
+~reach: depth 3
+reach: mode cover
+reach: depth 16
 
 [engines]
-formal: smtbmc yices
-product: smtbmc yices
-open: abc pdr
+smtbmc yices
 
 [script]
-formal: read_slang -DCHA_FORMAL_SIZE -DANSWER_TAKEN_ONLY -F @GOLD_LIST@ @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
-product: read_slang -DANSWER_TAKEN_ONLY -F @GOLD_LIST@ @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
-open: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
+formal: read_slang -DCHA_FORMAL_SIZE -DANSWER_TAKEN_ONLY -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
+product: read_slang -DANSWER_TAKEN_ONLY -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
+open: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
+reach: read_slang -DCHA_FORMAL_SIZE -DCOVER_REACH -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
 prep -top cha_m04_guarantee
 flatten
 memory_map

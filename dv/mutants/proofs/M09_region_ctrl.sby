@@ -21,7 +21,7 @@ open: expect fail
 abc pdr
 
 [script]
-guarded: read_slang -DASSUME_GUARANTEE -F @GOLD_LIST@ @PROOFS@/cha_m09_region_miter.sv --top cha_m09_region_miter
-open: read_slang -F @GOLD_LIST@ @PROOFS@/cha_m09_region_miter.sv --top cha_m09_region_miter
+guarded: read_slang -DASSUME_GUARANTEE -F @GOLD_LIST@ @PROOFS@/cha_region_ctrl_miter.sv @PROOFS@/cha_m09_region_miter.sv --top cha_m09_region_miter
+open: read_slang -F @GOLD_LIST@ @PROOFS@/cha_region_ctrl_miter.sv @PROOFS@/cha_m09_region_miter.sv --top cha_m09_region_miter
 prep -top cha_m09_region_miter
 flatten

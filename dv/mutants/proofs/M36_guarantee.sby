@@ -30,7 +30,7 @@ smtbmc yices
 [script]
 filter: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m36_filter_guarantee.sv --top cha_m36_filter_guarantee
 reach: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m36_filter_guarantee.sv --top cha_m36_filter_guarantee
-tracker: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_m36_tracker_guarantee.sv --top cha_m36_tracker_guarantee
+tracker: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m36_tracker_guarantee.sv --top cha_m36_tracker_guarantee
 ingress: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_ingress_guarantee.sv --top cha_ingress_guarantee
 prep
 flatten

@@ -205,8 +205,10 @@ module cha_m04_guarantee
     end
   end
 
-  // Requesters answer only a snoop or recall they have taken and not yet answered. The snoop
-  // engine does not check this itself, so without ANSWER_TAKEN_ONLY the proof is expected to fail.
+  // Requesters answer only a snoop or recall they have taken and not yet answered, in task
+  // formal only. The snoop engine drops an answer to a recall still queued at its port, so the
+  // invariants below hold with or without this assumption.
+`ifdef ANSWER_TAKEN_ONLY
   logic      [NUM_TRACKERS-1:0] taken_q;
   cha_port_t [NUM_TRACKERS-1:0] taken_port_q;
   logic                         answer;
@@ -236,15 +238,14 @@ module cha_m04_guarantee
     end
   end
 
-`ifdef ANSWER_TAKEN_ONLY
   always_comb begin
     if (answer) begin
       assume (taken_q[ing_rsp_q_i.trk] && (taken_port_q[ing_rsp_q_i.trk] == ing_rsp_q_i.port));
     end
   end
+`endif
 
-  // Invariants that make the guarantee inductive. They hold only for requesters that keep to the
-  // assumption above, so they come with it.
+  // Invariants that make the guarantee inductive
   localparam int unsigned QUEUE_DEPTH = 4;
 
   logic      [NUM_TRACKERS-1:0] out_valid_q;
@@ -253,208 +254,19 @@ module cha_m04_guarantee
   assign out_valid_q = u_snoop_engine.out_valid_q;
   assign out_port_q  = u_snoop_engine.out_port_q;
 
-  // A settled entry is decided and takes no further lookup before it ends
+  // Tracker invariants shared with the M36 harness
   logic [NUM_TRACKERS-1:0] settled;
 
-  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_settled
-    assign settled[trk] = entry_q[trk].valid && entry_q[trk].decided && !entry_q[trk].done
-        && !entry_q[trk].lookup_busy && !entry_q[trk].lookup_pend && !entry_q[trk].waiting
-        && !entry_q[trk].parked && !entry_q[trk].alloc_wait && !entry_q[trk].evict_busy
-        && !entry_q[trk].victim_search && !entry_q[trk].victim_wait;
-  end
-
-  // A free entry holds nothing but the two flags that free inputs may set on it
-  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_free
-    cha_trk_entry_t rest;
-
-    always_comb begin
-      rest = entry_q[trk];
-      rest.early_wake = 1'b0;
-      rest.data_sent = 1'b0;
-      if (started_q && rst_n && !entry_q[trk].valid) assert (rest == '0);
-    end
-  end
-
-  // An entry with an error answer only sends it, or cancels it and clears the region's
-  // ownership with an evict lookup
-  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_error
-    cha_trk_entry_t rest;
-
-    always_comb begin
-      rest = entry_q[trk];
-      rest.valid = 1'b0;
-      rest.error = 1'b0;
-      rest.data_pend = 1'b0;
-      rest.comp_pend = 1'b0;
-      rest.data_sent = 1'b0;
-      rest.early_wake = 1'b0;
-      rest.orphan = 1'b0;
-      rest.evict_pend = 1'b0;
-      rest.evict_busy = 1'b0;
-      rest.lookup_pend = 1'b0;
-      rest.replay = 1'b0;
-      rest.decided = 1'b0;
-      rest.done = 1'b0;
-      if (started_q && rst_n && entry_q[trk].error) begin
-        assert (rest == '0);
-        if (entry_q[trk].evict_pend) begin
-          assert (!entry_q[trk].decided && !entry_q[trk].evict_busy && !entry_q[trk].lookup_pend);
-        end
-        if (entry_q[trk].evict_busy) assert (entry_q[trk].decided != entry_q[trk].lookup_pend);
-        if (entry_q[trk].lookup_pend || entry_q[trk].decided) assert (entry_q[trk].evict_busy);
-      end
-    end
-  end
-
-  // A victim entry uses only its search, its snoop and its write
-  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_victim
-    cha_trk_entry_t rest;
-
-    always_comb begin
-      rest = entry_q[trk];
-      rest.valid = 1'b0;
-      rest.victim = 1'b0;
-      rest.victim_slot = '0;
-      rest.victim_search = 1'b0;
-      rest.victim_wait = 1'b0;
-      rest.victim_snoop = 1'b0;
-      rest.victim_wait_idx = '0;
-      rest.decided = 1'b0;
-      rest.snoop_pend = 1'b0;
-      rest.snoop_out = 1'b0;
-      rest.snoop_port = '0;
-      rest.write_pend = 1'b0;
-      rest.write_out = 1'b0;
-      rest.dirty = 1'b0;
-      rest.done = 1'b0;
-      rest.early_wake = 1'b0;
-      rest.data_sent = 1'b0;
-      if (started_q && rst_n && entry_q[trk].victim) begin
-        assert (entry_q[trk].valid && (rest == '0));
-        assert (32'(entry_q[trk].snoop_port) < NUM_PORTS);
-        if (entry_q[trk].victim_search || entry_q[trk].victim_wait) begin
-          assert (!entry_q[trk].decided && !(entry_q[trk].victim_search && entry_q[trk].victim_wait)
-              && !entry_q[trk].snoop_pend && !entry_q[trk].snoop_out && !entry_q[trk].write_pend
-              && !entry_q[trk].write_out && !entry_q[trk].dirty && !entry_q[trk].done);
-        end
-      end
-    end
-  end
-
-  // Victim states belong to the victim entries, line lists to the request entries
-  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_kind
-    always_comb begin
-      if (started_q && rst_n) begin
-        if (!entry_q[trk].victim) begin
-          assert (!entry_q[trk].victim_search && !entry_q[trk].victim_wait
-              && !entry_q[trk].victim_snoop);
-        end else begin
-          assert (!entry_q[trk].listed && !entry_q[trk].waiting && !entry_q[trk].walk);
-        end
-        if (entry_q[trk].waiting) begin
-          assert (entry_q[trk].valid && entry_q[trk].listed && !entry_q[trk].decided
-              && !entry_q[trk].error && !entry_q[trk].done && !entry_q[trk].lookup_pend
-              && !entry_q[trk].lookup_busy && !entry_q[trk].parked && !entry_q[trk].alloc_wait);
-        end
-        assert (!(entry_q[trk].lookup_pend && entry_q[trk].lookup_busy));
-        assert (!(entry_q[trk].walk && (entry_q[trk].orphan || entry_q[trk].error)));
-        if ((entry_q[trk].decided || entry_q[trk].error)
-            && (entry_q[trk].lookup_pend || entry_q[trk].lookup_busy)) begin
-          assert (entry_q[trk].evict_busy);
-        end
-        if (entry_q[trk].read_pend || entry_q[trk].read_out) assert (entry_q[trk].decided);
-        if (entry_q[trk].evict_pend || entry_q[trk].evict_busy) begin
-          assert (entry_q[trk].decided || entry_q[trk].error);
-        end
-        if (entry_q[trk].datareq_pend || entry_q[trk].data_pend || entry_q[trk].comp_pend
-            || entry_q[trk].ack_wait || entry_q[trk].data_wait || entry_q[trk].write_pend
-            || entry_q[trk].write_out) begin
-          assert (entry_q[trk].decided || entry_q[trk].error);
-        end
-        if (entry_q[trk].parked || entry_q[trk].alloc_wait) begin
-          assert (!entry_q[trk].lookup_pend && !entry_q[trk].lookup_busy
-              && !(entry_q[trk].parked && entry_q[trk].alloc_wait)
-              && !entry_q[trk].decided && !entry_q[trk].error);
-        end
-        if (entry_q[trk].evict_pend || entry_q[trk].evict_busy) begin
-          assert (entry_q[trk].orphan);
-        end
-        if (entry_q[trk].orphan) begin
-          assert (!entry_q[trk].datareq_pend && !entry_q[trk].data_pend && !entry_q[trk].comp_pend);
-        end
-        if (entry_q[trk].valid && entry_q[trk].listed && !entry_q[trk].tail) begin
-          assert (!entry_q[entry_q[trk].next].victim && (entry_q[trk].next != cha_trk_t'(trk))
-              && entry_q[entry_q[trk].next].valid && entry_q[entry_q[trk].next].waiting);
-        end
-      end
-    end
-  end
-
-  // One head and one tail per line, as the tracker's bound checker asserts
-  cha_line_t [NUM_TRACKERS-1:0] line_q;
-
-  assign line_q = u_tracker.line_q;
-
-  logic has_head;
-  logic has_tail;
-
-  always_comb begin
-    has_head = 1'b0;
-    has_tail = 1'b0;
-    if (started_q && rst_n) begin
-      for (int unsigned first = 0; first < NUM_TRACKERS; first++) begin
-        for (int unsigned second = first + 1; second < NUM_TRACKERS; second++) begin
-          if (entry_q[first].valid && entry_q[second].valid && entry_q[first].listed
-              && entry_q[second].listed && (line_q[first] == line_q[second])) begin
-            assert (entry_q[first].waiting || entry_q[second].waiting);
-            assert (!(entry_q[first].tail && entry_q[second].tail));
-          end
-          if (entry_q[first].valid && entry_q[second].valid && entry_q[first].listed
-              && entry_q[second].listed && !entry_q[first].tail && !entry_q[second].tail) begin
-            assert (entry_q[first].next != entry_q[second].next);
-          end
-        end
-        if (entry_q[first].valid && entry_q[first].listed && !entry_q[first].tail) begin
-          assert (line_q[entry_q[first].next] == line_q[first]);
-        end
-      end
-
-      // Every list has a head and a tail, and a list of one has no other member
-      for (int unsigned member = 0; member < NUM_TRACKERS; member++) begin
-        if (entry_q[member].valid && entry_q[member].listed) begin
-          has_head = 1'b0;
-          has_tail = 1'b0;
-          for (int unsigned other = 0; other < NUM_TRACKERS; other++) begin
-            if (entry_q[other].valid && entry_q[other].listed
-                && (line_q[other] == line_q[member])) begin
-              has_head |= !entry_q[other].waiting;
-              has_tail |= entry_q[other].tail;
-              if (other != member) assert (entry_q[other].waiting || !entry_q[other].tail);
-            end
-          end
-          assert (has_head && has_tail);
-        end
-      end
-    end
-  end
-
-  // The next request and the next victim take free entries, never the same one, and requests
-  // hold no more entries than their limit
-  logic [NUM_TRACKERS-1:0] request_held;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
-      request_held[entry] = entry_q[entry].valid && !entry_q[entry].victim;
-    end
-    if (started_q && rst_n) begin
-      if (u_tracker.alloc_ok_q) assert (!entry_q[u_tracker.alloc_idx_q].valid);
-      if (u_tracker.victim_ok_q) assert (!entry_q[u_tracker.victim_idx_q].valid);
-      if (u_tracker.alloc_ok_q && u_tracker.victim_ok_q) begin
-        assert (u_tracker.alloc_idx_q != u_tracker.victim_idx_q);
-      end
-      assert ($countones(request_held) <= REQUEST_LIMIT);
-    end
-  end
+  cha_tracker_invariants u_invariants (
+      .check_i       (started_q && rst_n),
+      .entry_q_i     (entry_q),
+      .line_q_i      (u_tracker.line_q),
+      .alloc_ok_q_i  (u_tracker.alloc_ok_q),
+      .alloc_idx_q_i (u_tracker.alloc_idx_q),
+      .victim_ok_q_i (u_tracker.victim_ok_q),
+      .victim_idx_q_i(u_tracker.victim_idx_q),
+      .settled_o     (settled)
+  );
 
   // Queued and outstanding snoops belong to settled entries
   for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_outstanding
@@ -463,10 +275,6 @@ module cha_m04_guarantee
         if (out_valid_q[trk]) begin
           assert (entry_q[trk].valid && entry_q[trk].snoop_out && !entry_q[trk].done
               && (entry_q[trk].snoop_port == out_port_q[trk]));
-        end
-        if (entry_q[trk].snoop_pend || entry_q[trk].snoop_out) begin
-          assert (settled[trk] && !(entry_q[trk].snoop_pend && entry_q[trk].snoop_out)
-              && (32'(entry_q[trk].snoop_port) < NUM_PORTS));
         end
       end
     end
@@ -518,8 +326,8 @@ module cha_m04_guarantee
 
       always_comb begin
         if (started_q && rst_n && used) begin
-          assert (out_valid_q[trk] && (out_port_q[trk] == cha_port_t'(port)) && !taken_q[trk]
-              && !u_snoop_engine.rsp_seen_q[trk]);
+          assert (out_valid_q[trk] && (out_port_q[trk] == cha_port_t'(port))
+              && !u_snoop_engine.out_sent_q[trk] && !u_snoop_engine.rsp_seen_q[trk]);
         end
       end
     end
@@ -536,6 +344,27 @@ module cha_m04_guarantee
     end
   end
 
+  // Reach a recall to a region, and an answer to it while it is still queued
+  logic early_answer;
+
+  always_comb begin
+    early_answer = 1'b0;
+    for (int unsigned trk = 0; trk < NUM_TRACKERS; trk++) begin
+      if (ing_rsp_valid_q_i && (ing_rsp_q_i.trk == cha_trk_t'(trk))
+          && ((ing_rsp_q_i.opcode == RSP_SNP_ACK) || (ing_rsp_q_i.opcode == RSP_SNP_ACK_DATA))
+          && out_valid_q[trk] && !u_snoop_engine.out_sent_q[trk]
+          && (out_port_q[trk] == ing_rsp_q_i.port) && (out_port_q[trk] != cha_port_t'(HOST_PORT)))
+        early_answer = 1'b1;
+    end
+  end
+
+`ifdef COVER_REACH
+  always_comb begin
+    if (started_q && rst_n) begin
+      c_recall_queued : cover (snp_rcm_idle != '1);
+      c_early_answer : cover (early_answer);
+    end
+  end
 `endif
 
   // The guarantee: busy for every region with a recall queued or outstanding
