@@ -532,11 +532,23 @@ module cha_formal_top
   logic scenario_owned_q;
   logic region_owns_line0;
   logic host_poisoned;
+  logic recall_for_host;
 
   always_comb begin
     region_owns_line0 = holds_exclusive[0][NUM_REGIONS-1:0] != '0;
     host_poisoned = host_dat_out_valid && host_dat_out_ready && host_dat_out.beat == '0
                     && host_dat_out.poison != '0 && lost_wait_q[host_dat_out.txn_id[0]];
+
+    // A recall taken by a region that owns the line while the host waits for it
+    recall_for_host = 1'b0;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (region_snp_valid[r] && region_snp_ready[r]
+            && region_snp[r].addr == (l == 0 ? LINE0_ADDR : LINE1_ADDR)
+            && holds_exclusive[l][r] && line_open[HOST_PORT][l])
+          recall_for_host = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -638,6 +650,9 @@ module cha_formal_top
       c_trip_region : cover (trip_q == 2'd1);
       c_trip_host : cover (trip_q == 2'd2);
       c_line_round_trip : cover (trip_q == 2'd3);
+`endif
+`ifdef CHA_COVER_RECALL
+      c_recall_for_host : cover (recall_for_host);
 `endif
 `ifdef CHA_COVER_FAILURE
       c_failure_poison : cover (host_poisoned);

@@ -10,11 +10,11 @@
 [options]
 mode bmc
 depth 118
-timeout 14400
+timeout 7000
 multiclock off
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GMEMORY_ERRORS=0 -GREENABLE=0 -GREQUESTERS=3'b001 -GREQUEST_BUDGET=3 -GREQUEST_WINDOW=32 -GQUIESCE_WINDOW=32 -GSCENARIO=4 -GQUIESCE_BOUND=80 -F cha_formal.f --top cha_formal_top

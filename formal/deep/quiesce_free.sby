@@ -8,11 +8,11 @@
 [options]
 mode bmc
 depth 114
-timeout 1200
+timeout 4800
 multiclock off
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -DCHA_FORMAL_SIZE -DCHA_PROVE_QUIESCE -GPROMPT=1 -GHANG=0 -GMEMORY_ERRORS=0 -GREENABLE=0 -GREQUESTERS=3'b001 -GREQUEST_BUDGET=3 -GREQUEST_WINDOW=28 -GQUIESCE_WINDOW=28 -GQUIESCE_BOUND=80 -F cha_formal.f --top cha_formal_top
