@@ -584,14 +584,22 @@ proof of either set that fails is counted as a failure unless its set's
      - prompt neighbours, region 0 alone with up to three requests and the quiesce by cycle 28, bounded model check (Yices), depth 26
      - quiesce drained, invariants, cycles 0 to 23
      - pass, 128 s
+   * - ``safety_recall`` (deep)
+     - prompt neighbours with memory errors and poison free, region 0 reads line 0, the host then reads it, and region 0 reads it again, each request as soon as the line states allow, regions may stop answering (4-cycle timeout), the quiesce and re-enable of region 0 in any cycle; bounded model check (ABC ``bmc3``), depth 48
+     - one owner, inclusion, exactly one answer, invariants, cycles 0 to 45
+     - pass, 755 s
+   * - ``safety_trip`` (deep)
+     - the environment of ``safety_recall``, depth 94
+     - one owner, inclusion, exactly one answer, invariants, cycles 0 to 91
+     - time-out at its 6,600 s limit after 69 frames (cycles 0 to 66), so undecided (known issue)
    * - ``quiesce`` (deep)
-     - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (Yices), depth 118, complete for this environment
+     - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (ABC ``bmc3``), depth 118, complete for this environment
      - quiesce bound of 80 cycles, invariants, cycles 0 to 115
-     - stopped by hand after 41 minutes at cycle 76, before its first deadline, so undecided (known issue)
+     - pass, 3,225 s
    * - ``quiesce_free`` (deep)
-     - prompt neighbours, region 0 alone with up to three requests of its choice and the quiesce by cycle 28, bounded model check (Yices), depth 114
+     - prompt neighbours, region 0 alone with up to three requests of its choice and the quiesce by cycle 28, bounded model check (ABC ``bmc3``), depth 114
      - quiesce bound of 80 cycles, invariants, cycles 0 to 111
-     - time-out at its 1,200 s limit at cycle 29, before its first deadline, so undecided (known issue)
+     - time-out at its 4,800 s limit after 40 frames (cycles 0 to 37), before its first deadline, so undecided (known issue)
    * - ``safety_pdr`` (deep)
      - free environment, PDR (ABC ``pdr``), 2,400 s limit
      - one owner, inclusion, exactly one answer, invariants, unbounded
@@ -607,18 +615,47 @@ every run to its deadline. The ``quiesce`` proof of the deep set is written the
 same way for a loaded region. The command is written by cycle 34 and each
 deadline falls by cycle 115, and its runs hold an idle region, a region with one
 request in flight, and a region with a request in flight on each credit and
-line 0 still owned, for that one sequence of requests. It did not finish, and
-neither did ``quiesce_free``, which lets region 0 choose its requests. The
-earliest deadline of either falls in cycle 87, so neither has checked the
-80-cycle bound at all, and the bound stands unproved. In ``reach_quiesce`` the
-loaded quiesce takes 69 cycles from the command to the interrupt.
+line 0 still owned, for that one sequence of requests. It passes on ABC ``bmc3``,
+so the 80-cycle bound holds for every quiesce in that environment. Yices had
+reached cycle 76 of it after 41 minutes. ``quiesce_free``, which lets region 0
+choose its requests, stopped at its limit after cycle 37. Its earliest deadline
+falls in cycle 87, so it has not checked the bound, and the bound stands unproved
+for other sequences of requests. In ``reach_quiesce`` the loaded quiesce takes 69 cycles from the
+command to the interrupt.
 
 ``safety`` reaches cycle 23 of the free environment, the first cycle in which the
 host can hold a line, and no region holds a line within its depth, so it checks
 the first grant only. Each further cycle roughly doubles its run time, which keeps
-a bounded proof of the free environment near this depth. ``response`` reaches
-cycle 31, which holds the first answer to a request sent early but no wait behind
-a handover, so the response bound is not proved for a line that changes hands.
+a bounded proof of the free environment near this depth. The data path is not
+what costs the time: every proof script keeps only the cone of influence of its
+assertions and assumptions, which leaves out the data words of the data buffer,
+memory and the data beats, and the netlist of ``safety`` holds 5,978 flop bits.
+
+``safety_recall`` and ``safety_trip`` give up free choices for depth. Their
+neighbours are prompt and the requests follow one sequence on line 0 (region 0
+reads it, the host reads it, region 0 reads it again), but in every cycle a region
+may stop answering, software may quiesce region 0 or enable it again, and memory
+may answer with errors and poison. They check states that ``safety`` never
+reaches: a region that owns a line, the host's request that recalls it, a quiesce
+or failure of the owner while the recall is out, and the owner's answer.
+``reach_recall`` covers the recall in cycle 37 of this environment, within the
+depth of both. The host receives the line in cycle 49 and region 0 owns it again
+in cycle 73 (``reach_trip``), so only ``safety_trip`` is deep enough for the
+whole trip. It stopped at its limit after cycle 66, which holds the host's grant
+but not region 0's second read, so no proof checks the properties through the
+whole trip.
+
+Four wider environments were started at depth 48 or 94 and stopped by hand
+between cycles 20 and 24, because their frame times doubled from about cycle 20
+on: the free environment itself, prompt neighbours with free requests from all
+three requesters, with and without a budget of two requests each, and the
+sequence above with region 1 also sending two requests of its choice. An
+assume-guarantee split of the properties over the tracker, the filter, the snoop
+engine and region control was not written.
+
+``response`` reaches cycle 31, which holds the first answer to a request sent
+early but no wait behind a handover, so the response bound is not proved for a
+line that changes hands.
 
 Two unbounded methods were tried on the free environment, and neither closed.
 PDR (``safety_pdr``) works on each assertion in turn. On the merged design it was
@@ -668,16 +705,21 @@ environment. A cover point that cannot be reached is a fault of the environment.
    * - ``reach_failure``
      - prompt neighbours and a 4-cycle timeout: region 1 owns line 0 and stops answering once the host's read of the line is in, fails, and the host receives the line poisoned
      - 55
+   * - ``reach_recall`` (deep)
+     - environment of ``safety_recall`` and ``safety_trip``: region 0 takes a recall of line 0 while it owns the line and the host waits for it
+     - 37
    * - ``reach_quiesce``
      - prompt neighbours: region 0 owns line 0, has a write-partial of line 0 and then also a read-own of line 1 in flight, is quiesced with both in flight and line 0 owned, raises the quiesce-done interrupt, and is enabled again and active
      - 25, 26, 27, 29 (the command), 98 (the interrupt) and 102
 
 The traces show that the environments reach these cases, and each is a run of the
 free environment. The handover, the failure and the loaded quiesce all lie far
-beyond cycle 23, so ``safety`` does not check them, and neither does any other
-proof of one owner, inclusion or exactly one answer. Only the deep ``quiesce``
-proof checks the loaded quiesce, and only for its bound. Simulation checks all
-three.
+beyond cycle 23, so ``safety`` does not check them. ``safety_recall`` checks one
+owner, inclusion and exactly one answer through the recall of line 0 from
+region 0 for the host and its answer, and ``safety_trip`` through the host's
+grant, with a failure or quiesce of region 0 free in every cycle, but for one
+sequence of requests only. Only the deep ``quiesce`` proofs check the
+loaded quiesce, and only for its bound. Simulation checks all three.
 
 Each property also runs as a concurrent assertion in every top-level simulation:
 
