@@ -85,6 +85,7 @@ RC_RTL_LIST := $(BUILD)/rc_rtl.f
 RC_TB_LIST := $(BUILD)/rc_tb.f
 RC_VL_DIR := $(BUILD)/verilator_rc
 RC_VL_BINARY := $(RC_VL_DIR)/obj_dir/cha_rc_tb_sim
+RC_COVERAGE_DIR := $(BUILD)/coverage_rc
 
 rc-filelists:
 	@mkdir -p $(BUILD)
@@ -105,6 +106,7 @@ rc-vl-build: rc-filelists
 	@mkdir -p $(RC_VL_DIR)
 	@echo "rc-vl-build: region cache testbench and design in Verilator, log in $(RC_VL_DIR)/build.log"
 	@cd $(RC_VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --coverage-line --coverage-user $(REPO)/dv/coverage/cha_coverage.vlt \
 	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
 	  -f $(RC_TB_LIST) --top-module cha_rc_tb -o cha_rc_tb_sim > build.log 2>&1 \
 	  || { tail -20 build.log; exit 1; }
@@ -118,8 +120,10 @@ rc-test: rc-filelists sys-filelists
 	@echo "test: region cache on the home agent, simulator $(SIMULATOR)"
 	@TB=sys bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/sys_tests.list
 	@$(MAKE) -s rc-vl-build
-	@echo "test: region cache, Verilator"
-	@TB=rc SIM_BINARY=$(RC_VL_BINARY) bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
+	@echo "test: region cache, Verilator, with coverage data for make coverage"
+	@rm -rf $(RC_COVERAGE_DIR)/data
+	@TB=rc SIM_BINARY=$(REPO)/dv/coverage/run_sim.sh VL_BINARY=$(RC_VL_BINARY) \
+	  COVERAGE_DATA=$(RC_COVERAGE_DIR)/data bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
 
 # System testbench: the home agent with the region cache on its region port 0. Nested lists are
 # expanded in place, and files that both tops list are kept once
@@ -143,10 +147,24 @@ sys-sim: sys-filelists
 VL_SOURCES = $(shell find $(RTL_DIR) $(REPO)/dv/tb $(REPO)/dv/sva $(REPO)/dv/coverage \
   \( -name '*.sv' -o -name '*.svh' -o -name '*.vlt' -o -name '*.f' \) -newer $(VL_BINARY) 2> /dev/null)
 
-coverage: filelists
-	@if [ ! -x $(VL_BINARY) ] || [ -n "$(VL_SOURCES)" ]; then $(MAKE) -s vl-build; fi
-	@bash $(REPO)/dv/coverage/run.sh $(VL_BINARY) $(COVERAGE_DIR)/data $(COVERAGE_DIR) \
-	  $(REPO)/dv/tests/tests.list
+RC_VL_SOURCES = $(shell find $(RTL_DIR) $(REPO)/dv/tb_rc $(REPO)/dv/sva $(REPO)/dv/coverage \
+  \( -name '*.sv' -o -name '*.svh' -o -name '*.vlt' -o -name '*.f' \) -newer $(RC_VL_BINARY) 2> /dev/null)
+
+# The region cache is measured apart, over its own files and with its own exclusions, so the
+# home's figures stay those of the home's RTL alone
+RC_COVERAGE_FILES := rc/*.sv common/cha_sync.sv common/cha_reset_sync.sv common/cha_ram_1rw.sv
+
+coverage: filelists rc-filelists
+	@status=0; \
+	if [ ! -x $(VL_BINARY) ] || [ -n "$(VL_SOURCES)" ]; then $(MAKE) -s vl-build || status=1; fi; \
+	bash $(REPO)/dv/coverage/run.sh $(VL_BINARY) $(COVERAGE_DIR)/data $(COVERAGE_DIR) \
+	  $(REPO)/dv/tests/tests.list || status=1; \
+	echo "coverage: region cache"; \
+	if [ ! -x $(RC_VL_BINARY) ] || [ -n "$(RC_VL_SOURCES)" ]; then $(MAKE) -s rc-vl-build || status=1; fi; \
+	TB=rc COVERAGE_EXCLUSIONS=$(REPO)/dv/coverage/rc_exclusions.tsv COVERAGE_FILES="$(RC_COVERAGE_FILES)" COVERAGE_COVER=user \
+	  bash $(REPO)/dv/coverage/run.sh $(RC_VL_BINARY) $(RC_COVERAGE_DIR)/data $(RC_COVERAGE_DIR) \
+	  $(REPO)/dv/tests/rc_tests.list || status=1; \
+	exit $$status
 
 SIM_DIR := $(BUILD)/sim/$(TEST)_$(SEED)$(if $(START_STATE),_start_$(START_STATE))
 

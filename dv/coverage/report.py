@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import fnmatch
 import os
 import sys
 
@@ -90,6 +91,10 @@ def main():
     parser.add_argument("--rtl", required=True, help="the rtl folder the design was built from")
     parser.add_argument("--repo", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--files", nargs="+", help="count only these files, as patterns under "
+                        "the rtl folder, and give figures per file")
+    parser.add_argument("--cover", default="covergroup", choices=("covergroup", "user"),
+                        help="cover points: covergroup bins, or cover properties (user points)")
     args = parser.parse_args()
 
     rtl = os.path.realpath(args.rtl)
@@ -100,10 +105,17 @@ def main():
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     bins = collections.defaultdict(int)
+    matched_files = set()
     for fields, count in points:
         kind = fields["t"]
-        if kind == "covergroup":
+        if kind == "covergroup" and args.cover == "covergroup":
             bins[fields.get("h", "")] += count
+            continue
+        if kind == "user" and args.cover == "user":
+            # Merge the instances of one cover property
+            if "f" not in fields or "o" not in fields:
+                fail("a cover property point has no file or name")
+            bins[f"{os.path.basename(fields['f'])}:{fields.get('l', '')} {fields['o']}"] += count
             continue
         if kind not in ("line", "branch"):
             continue
@@ -112,7 +124,12 @@ def main():
         path = os.path.realpath(fields["f"])
         if not path.startswith(rtl + os.sep):
             continue
-        name = "rtl/" + os.path.relpath(path, rtl)
+        relative = os.path.relpath(path, rtl)
+        if args.files:
+            if not any(fnmatch.fnmatch(relative, pattern) for pattern in args.files):
+                continue
+            matched_files.add(relative)
+        name = "rtl/" + relative
         if kind == "line":
             for number in line_numbers(fields):
                 lines[(name, number)] += count
@@ -120,6 +137,17 @@ def main():
             if "l" not in fields or "o" not in fields:
                 fail(f"a branch point in {name} has no line or arm")
             branches[(name, int(fields["l"]), fields.get("n", ""), fields["o"])] += count
+
+    # Every file pattern must name a file; a file without statements has no points
+    sources = []
+    for folder, _, names in os.walk(rtl):
+        sources.extend(os.path.relpath(os.path.join(folder, name), rtl) for name in names)
+    no_points = []
+    for pattern in args.files or []:
+        named = sorted(name for name in sources if fnmatch.fnmatch(name, pattern))
+        if not named:
+            fail(f"{pattern} names no file under {rtl}")
+        no_points.extend(name for name in named if name not in matched_files)
 
     # Apply the exclusions, each of which must still match a point
     excluded = {"line": set(), "branch": set()}
@@ -138,7 +166,7 @@ def main():
         for point, count in table.items():
             if point in excluded[kind]:
                 continue
-            unit = point[0].split("/")[1]
+            unit = os.path.basename(point[0]) if args.files else point[0].split("/")[1]
             figures = units.setdefault(unit, {"line": [0, 0], "branch": [0, 0]})
             figures[kind][1] += 1
             figures[kind][0] += count > 0
@@ -148,20 +176,24 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
-    print(f"{'unit':<14} {'lines':>16} {'line %':>7} {'branches':>16} {'branch %':>8}")
+    width = max([14] + [len(unit) for unit in units])
+    print(f"{'file' if args.files else 'unit':<{width}} {'lines':>16} {'line %':>7} "
+          f"{'branches':>16} {'branch %':>8}")
     totals = {"line": [0, 0], "branch": [0, 0]}
     for unit in sorted(units):
         figures = units[unit]
         for kind in totals:
             totals[kind][0] += figures[kind][0]
             totals[kind][1] += figures[kind][1]
-        print(f"{unit:<14} {figures['line'][0]:>7} of {figures['line'][1]:>5} "
+        print(f"{unit:<{width}} {figures['line'][0]:>7} of {figures['line'][1]:>5} "
               f"{percent(*figures['line']):>7.1f} {figures['branch'][0]:>7} of "
               f"{figures['branch'][1]:>5} {percent(*figures['branch']):>8.1f}")
     line_figure = percent(*totals["line"])
     branch_figure = percent(*totals["branch"])
-    print(f"{'overall':<14} {totals['line'][0]:>7} of {totals['line'][1]:>5} {line_figure:>7.1f} "
+    print(f"{'overall':<{width}} {totals['line'][0]:>7} of {totals['line'][1]:>5} {line_figure:>7.1f} "
           f"{totals['branch'][0]:>7} of {totals['branch'][1]:>5} {branch_figure:>8.1f}")
+    if no_points:
+        print(f"files without coverage points: {', '.join(sorted(set(no_points)))}")
     print(f"excluded: {len(excluded['line'])} lines and {len(excluded['branch'])} branch arms, "
           f"{len(exclusions)} entries in {os.path.basename(args.exclusions)}")
     for name, kind, numbers, text, reason in exclusions:
@@ -177,6 +209,8 @@ def main():
     # Cover points of the test plan
     if not bins:
         fail("no cover point data; the testbench must be built with user coverage")
+    if args.cover == "user":
+        print("cover points are the cover properties of the checkers, instances merged")
     hit = sum(1 for count in bins.values() if count > 0)
     print(f"cover points: {hit} of {len(bins)} bins hit")
     for name in sorted(bins):

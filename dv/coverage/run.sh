@@ -1,5 +1,7 @@
 #!/bin/bash
 # Coverage check: run.sh BINARY DATA_DIR REPORT_DIR LIST...
+# COVERAGE_FILES limits the count to files under the rtl folder (patterns, figures per file),
+# COVERAGE_EXCLUSIONS names another exclusion list and COVERAGE_COVER=user counts cover properties
 set -u
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -9,6 +11,13 @@ report=$3
 shift 3
 lists=("$@")
 rtl_dir=${RTL_DIR:-$repo/rtl}
+exclusions=${COVERAGE_EXCLUSIONS:-$repo/dv/coverage/exclusions.tsv}
+report_opts=(--cover "${COVERAGE_COVER:-covergroup}")
+if [ -n "${COVERAGE_FILES:-}" ]; then
+  set -f
+  report_opts+=(--files ${COVERAGE_FILES})
+  set +f
+fi
 
 if [ ! -x "$binary" ]; then
   echo "coverage: error: no Verilator testbench at $binary"
@@ -57,7 +66,7 @@ verilator_coverage --write "$report/merged.dat" "${files[@]}" > "$report/merge.l
   exit 1
 }
 python3 "$repo/dv/coverage/report.py" "$report/merged.dat" --rtl "$rtl_dir" --repo "$repo" \
-  --exclusions "$repo/dv/coverage/exclusions.tsv" > "$report/report.txt"
+  --exclusions "$exclusions" "${report_opts[@]}" > "$report/report.txt"
 code=$?
 grep -vE '^  (line|branch) ' "$report/report.txt"
 echo "coverage: holes listed in $report/report.txt"

@@ -161,6 +161,7 @@ module cha_rc_tb;
 
   `include "cha_rc_tb_steps.svh"
   `include "cha_rc_tb_tests.svh"
+  `include "cha_rc_tb_tests_coverage.svh"
 
   // Both resets fall just after time zero, so the design sees an asserting edge whatever state it
   // starts in

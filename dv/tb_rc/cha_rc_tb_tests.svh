@@ -941,6 +941,15 @@
       "rc_recall_latency": test_recall_latency();
       "rc_recall_rate": test_recall_rate();
       "rc_pipe_latency": test_pipe_latency();
+      "rc_cov_unexpected": test_cov_unexpected();
+      "rc_cov_unexpected_wb_rsp": test_cov_unexpected_wb_rsp();
+      "rc_cov_victim_errors": test_cov_victim_errors();
+      "rc_cov_recall_ready_fill": test_cov_recall_ready_fill();
+      "rc_cov_ack_after_fill": test_cov_ack_after_fill();
+      "rc_cov_abort_acks_waiting": test_cov_abort_acks_waiting();
+      "rc_cov_abort_miss_record": test_cov_abort_miss_record();
+      "rc_cov_join_replay": test_cov_join_replay();
+      "rc_cov_wb_reserve_later": test_cov_wb_reserve_later();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
