@@ -251,8 +251,8 @@ moves later, in S2 and S3, and never changes a decision.
 S0 picks in this order: a pending abort, then fills and recalls, which take turns
 when both wait, then replays and error responses of waiting requests, then the
 retry of the oldest parked request, and new accelerator requests last. A recall
-whose line belongs to a miss entry that has acknowledged its grant but not yet
-filled is not taken. That entry's fill is picked instead, and the recall is
+whose line belongs to a miss entry that has both beats of its grant but has not
+yet filled is not taken. That entry's fill is picked instead, and the recall is
 taken in a later cycle against the installed line.
 
 .. list-table:: Operations
@@ -276,7 +276,8 @@ taken in a later cycle against the installed line.
    * - Fill
      - Takes an invalid way, otherwise the pseudo-LRU way. Writes the tag, sets
        the line valid (dirty if the oldest waiter is a store with enabled
-       bytes), completes the oldest waiter and hands the others to replay.
+       bytes), completes the oldest waiter, and the next one too when it is a
+       load, and hands the others to replay.
      - Writes both beats in S2, or in S3 after reading a dirty victim in S2.
        The victim goes to the writeback table in S3, or the reservation is given
        back when the way was invalid.
@@ -323,10 +324,16 @@ Ordering
 Requests to one line complete in the order S1 sees them. A request that meets a
 miss entry of its line joins the end of the entry's list. The fill completes the
 oldest waiter and leaves the entry in the CAM in a replay state until the rest
-have replayed, so a newer request to the line joins behind them. A replay that
-misses again, because a recall or a victim took the line, turns its own entry
-back into a miss, with the rest of the list still behind it. Every fill
-therefore completes one request, and a replay never needs a free entry.
+have replayed, so a newer request to the line joins behind them. When the next
+waiter is a load, the fill completes it as well, from the fill data with the
+oldest waiter's store merged in. Its response leaves in the cycle after the
+first one, and a response that S3 makes in that cycle waits in a one-entry
+register, as do the next ones until a cycle in which S3 makes none. S0 lets a
+fill take a second load only while that register is empty and no other fill with
+a second load is in S1 to S3, so the register never needs two places. A replay
+that misses again, because a recall or a victim took the line, turns its own
+entry back into a miss, with the rest of the list still behind it. Every fill
+therefore completes at least one request, and a replay never needs a free entry.
 
 A new request that misses when no entry is free, or while other requests are
 parked, goes to the parked list. A new request whose line matches a parked
@@ -359,14 +366,18 @@ Throughput and latency
      - 2 (request, fill)
      - 0.5 by slots, 0.355 by 32 entries over 90 cycles
    * - Load misses, both beats a line
-     - 4 (two requests, fill, replay)
-     - 0.25 by slots
+     - 3 (two requests, a fill that completes both)
+     - 0.333 by slots
    * - Load and full-beat store hits
      - 1
      - 1
 
-The second stream meets its target only with no stall. A load stream makes none,
-because its victims are clean and no S3 write is pending.
+The second stream would have no slack with four slots a line (two requests, a
+fill and a replay), so the fill completes the second load itself. The 64 tags
+also bound the stream: two tags a line allow 32 lines in flight, so each line
+must finish within 128 cycles of its first request. With the home answering in
+80 cycles, the crossings, the pipeline and any wait in the request FIFO share
+the remaining 48 cycles.
 
 .. list-table:: Latencies in home cycles
    :header-rows: 1
@@ -375,7 +386,7 @@ because its victims are clean and no S3 write is pending.
    * - Path
      - Cycles
    * - Load hit, S0 to the response
-     - 3
+     - 3, or 4 right behind a fill that completes two loads
    * - Miss allocated in S1 to the read-own offered to the home unit
      - 1, with a writeback reservation free
    * - Second grant beat taken to the acknowledge offered
@@ -473,8 +484,9 @@ if either beat had ``error`` set, ends as an error entry and gives its
 reservation back. The acknowledge waits for neither the fill op nor the
 pipeline. An entry is not freed, and does not offer a new read-own after missing
 again, until its acknowledge has left, so its transaction ID is never reused
-while the home waits for that acknowledge. Read-own offers and acknowledges go out per home, lowest entry
-first, and an offer once shown is held until the home unit takes it.
+while the home waits for that acknowledge. Read-own offers and acknowledges go
+out per home, lowest entry first, and an offer once shown is held until the home
+unit takes it.
 
 Each miss entry counts timeout ticks in a 2-bit age and reports once at age 2.
 The miss lane of home h carries, in this order, a beat error (``RC_ERR_ANSWER``
