@@ -537,6 +537,18 @@
         send((i % 3 == 2) ? ACC_STORE : ACC_LOAD, line, i % 2, 32'h0000_ffff << (i % 4));
       drain(3000, $sformatf("joins %0d cycles after the first misses", 20 + delay));
     end
+
+    // Two stores wait, so the fill leaves one replay, and new requests arrive around the fill
+    for (int delay = 0; delay < 32; delay++) begin
+      line = make_line(delay % RC_HOMES, 70 + delay / RC_HOMES, 800 + delay);
+      homes[delay % RC_HOMES].grant_min = 30;
+      homes[delay % RC_HOMES].grant_max = 30;
+      send(ACC_STORE, line, 0, 32'h0000_00ff);
+      send(ACC_STORE, line, 1, 32'hff00_0000);
+      wait_cycles(25 + delay);
+      for (int i = 0; i < 3; i++) send(i == 1 ? ACC_STORE : ACC_LOAD, line, i % 2, 32'h00ff_0000);
+      drain(3000, $sformatf("new requests %0d cycles after two waiting stores", 25 + delay));
+    end
   endtask
 
   // Misses that find every writeback entry taken by victims the homes complete slowly, so they
