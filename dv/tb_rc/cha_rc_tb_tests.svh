@@ -908,6 +908,7 @@
   endtask
 
   task automatic run_test(string name);
+    bit found;
     case (name)
       "rc_random_r025": test_random(0.25, 1500, 0);
       "rc_random_r050": test_random(0.5, 2500, 0);
@@ -950,6 +951,9 @@
       "rc_cov_abort_miss_record": test_cov_abort_miss_record();
       "rc_cov_join_replay": test_cov_join_replay();
       "rc_cov_wb_reserve_later": test_cov_wb_reserve_later();
-      default: $fatal(1, "unknown test %s", name);
+      default: begin
+        run_model_test(name, found);
+        if (!found) $fatal(1, "unknown test %s", name);
+      end
     endcase
   endtask
