@@ -443,6 +443,8 @@
     cha_line_t lines[$];
     logic [APB_DATA_W-1:0] status;
     int unsigned home;
+    int unsigned held;
+    int unsigned lost;
     home = 1 % RC_HOMES;
     start(1.0);
     homes[home].in_ready_per_mille = 0;
@@ -473,6 +475,9 @@
     note($sformatf("%0d of %0d acknowledges left around the abort", homes[home].acks, lines.size()));
     apb.expect_read(RC_REG_HOME_STATUS, 0, 32'h1 << home, "ABORT_BUSY with no request waiting");
     apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * home), 0, '1, "lines after the abort");
+    read_log_counts(held, lost);
+    if (held != 1) fail($sformatf("%0d records after the abort, expected one RC_ERR_ABORT", held));
+    else expect_record(RC_ERR_ABORT, home, '0, '0, "abort that ended filled entries");
     if (scoreboard.error_responses != 0) fail("an abort after the fills gave an error response");
     wait_cycles(20);
     if (homes[home].acks > 2)
