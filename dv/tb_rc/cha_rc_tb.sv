@@ -163,6 +163,7 @@ module cha_rc_tb;
   `include "cha_rc_tb_tests_mutants.svh"
   `include "cha_rc_tb_tests.svh"
   `include "cha_rc_tb_tests_model.svh"
+  `include "cha_rc_tb_tests_coverage.svh"
 
   // Both resets fall just after time zero, so the design sees an asserting edge whatever state it
   // starts in
