@@ -324,7 +324,10 @@ answer is logged as ``RC_ERR_ANSWER`` and counted in ``ERROR_ANSWERS``.
 A response or data beat that no entry of the cache expects (its ``txn_id``
 names an entry that is free or does not wait for that message) is taken,
 dropped, logged as ``RC_ERR_UNEXP_RSP`` or ``RC_ERR_UNEXP_DATA``, and changes
-nothing else.
+nothing else. The one exception is an ``RSP_COMP_DATAREQ`` for an evict. It is
+logged as unexpected and answered with two beats whose poison bits are all
+set, so that a home that asks for data is not left waiting, and the evict then
+waits for its ``RSP_COMP`` as before.
 
 Order on one line
 -----------------

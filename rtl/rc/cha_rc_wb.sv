@@ -543,7 +543,8 @@ module cha_rc_wb
 
     assign rsp_rec.code = rsp_error_answer[h] ? RC_ERR_ANSWER : RC_ERR_UNEXP_RSP;
     assign rsp_rec.home = cha_rc_home_t'(h);
-    assign rsp_rec.line = line_q[rsp_entry[h]];
+    // An unexpected response names no line, since its entry may be free or another's
+    assign rsp_rec.line = rsp_error_answer[h] ? line_q[rsp_entry[h]] : '0;
     assign rsp_rec.id = home_tbl_rsp_i[h].txn_id;
     assign timeout_rec.code = RC_ERR_WB_TIMEOUT;
     assign timeout_rec.home = cha_rc_home_t'(h);
