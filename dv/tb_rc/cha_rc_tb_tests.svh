@@ -907,9 +907,76 @@
                    u_dut.u_cha_rc_tb_probe.read_own_latency_max, 4, "cycles");
   endtask
 
+  // Error answer with waiters and no abort
+  task automatic test_error_answer_no_abort();
+    cha_line_t a;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] busy_seen;
+    start(1.0);
+    agent.ready_per_mille = 1000;
+    a = error_line(0, 3);
+    apb.read(RC_REG_IRQ_STATUS, value);
+    note($sformatf("IRQ_STATUS before 0x%08h", value));
+    for (int i = 0; i < 6; i++) send(ACC_LOAD, a, i % 2);
+    busy_seen = 0;
+    for (int i = 0; i < 40; i++) begin
+      apb.read(RC_REG_HOME_STATUS, value);
+      busy_seen |= value;
+    end
+    drain(2000, "error loads");
+    wait_cycles(10);
+    apb.read(RC_REG_IRQ_STATUS, value);
+    note($sformatf("HOME_STATUS bits seen 0x%08h, IRQ_STATUS after 0x%08h", busy_seen, value));
+    if (busy_seen[0]) fail("HOME_STATUS.ABORT_BUSY[0] read 1 with no abort");
+    if (value[4]) fail("IRQ_STATUS abort done of home 0 set with no abort");
+    finish_test();
+  endtask
+
+  // Request picked as an error answer ends its line entry
+  task automatic test_error_answer_order();
+    cha_line_t a;
+    cha_line_t b;
+    int unsigned count;
+    start(1.0);
+    for (int h = 0; h < RC_HOMES; h++) begin
+      homes[h].grant_min = 10;
+      homes[h].grant_max = 10;
+    end
+    agent.ready_per_mille = 1000;
+    agent.valid_per_mille = 1000;
+    count = $urandom_range(40, 55);
+    a = error_line(0, 3);
+    b = make_line(0, 9, 64'h5151);
+    send(ACC_LOAD, b, 0);
+    for (int i = 0; i < 2000 && !(homes[0].read_owns >= 1 && homes[0].fifo.size() == 0); i++)
+      @(posedge clk);
+    homes[0].fifo_hold = 1;
+    note("B taken by the home, requests held, streaming loads of A");
+    for (int i = 0; i < count; i++) send(ACC_LOAD, a, i % 2);
+    for (int i = 0; i < 2000 && !(scoreboard.responded >= 1 && scoreboard.accepted >= 22); i++)
+      @(posedge clk);
+    note($sformatf("releasing the home with %0d requests accepted", scoreboard.accepted));
+    homes[0].fifo_hold = 0;
+    fork
+      for (int i = 0; i < 120; i++) begin
+        @(negedge clk);
+        if (u_dut.u_pipe.u_miss.beat_error_done || u_dut.u_pipe.u_miss.update.act != cha_rc_core_pkg::MISS_ACT_NONE)
+          $display("[trace %0t] beat_error_done=%0b entry=%0d | S1 act=%s tag=%0d entry=%0d line=%0h kinds=%p valid=%b cursor_valid=%b",
+                   $time, u_dut.u_pipe.u_miss.beat_error_done, u_dut.u_pipe.u_miss.beat_entry,
+                   u_dut.u_pipe.u_miss.update.act.name(), u_dut.u_pipe.u_miss.update.tag,
+                   u_dut.u_pipe.u_miss.update.entry, u_dut.u_pipe.u_miss.update.line,
+                   u_dut.u_pipe.u_miss.kind_q, u_dut.u_pipe.u_miss.valid_q[3:0],
+                   u_dut.u_pipe.u_miss.cursor_valid_q[3:0]);
+      end
+    join_none
+    finish_test();
+  endtask
+
   task automatic run_test(string name);
     bit found;
     case (name)
+      "rc_error_answer_order": test_error_answer_order();
+      "rc_error_answer_no_abort": test_error_answer_no_abort();
       "rc_random_r025": test_random(0.25, 1500, 0);
       "rc_random_r050": test_random(0.5, 2500, 0);
       "rc_random_r090": test_random(0.9, 3000, 0);
