@@ -42,6 +42,7 @@ module cha_rc_miss
     output logic             miss_pipe_free_s1_o,
     input  cha_rc_miss_idx_t pipe_miss_entry_s1_i,
     output logic             miss_pipe_entry_replay_s1_o,
+    output logic             miss_pipe_entry_aborted_s1_o,
 
     // S1 update
     input cha_rc_miss_update_t                pipe_miss_update_s1_i,
@@ -76,7 +77,7 @@ module cha_rc_miss
     output logic            [RC_HOMES-1:0] miss_regs_err_valid_o,
     output cha_rc_err_rec_t [RC_HOMES-1:0] miss_regs_err_rec_o,
     output cha_rc_events_t                 miss_regs_events_o,
-    output logic            [RC_HOMES-1:0] miss_pipe_error_busy_o
+    output logic            [RC_HOMES-1:0] miss_pipe_abort_busy_o
 );
 
   localparam int unsigned AGE_W = 2;
@@ -92,6 +93,7 @@ module cha_rc_miss
   logic               [RC_MISS-1:0]               sent_q;
   logic               [RC_MISS-1:0][   BEATS-1:0] beats_q;
   logic               [RC_MISS-1:0]               error_q;
+  logic               [RC_MISS-1:0]               aborted_q;
   logic               [RC_MISS-1:0][TXN_ID_W-1:0] trk_q;
   logic               [RC_MISS-1:0]               ack_pending_q;
   logic               [RC_MISS-1:0]               fill_picked_q;
@@ -315,6 +317,7 @@ module cha_rc_miss
   assign miss_pipe_cam_miss_s1_o = ((cam_match & is_miss) != '0);
   assign miss_pipe_entry_replay_s1_o = valid_q[pipe_miss_entry_s1_i]
       && (kind_q[pipe_miss_entry_s1_i] == ENTRY_REPLAY);
+  assign miss_pipe_entry_aborted_s1_o = aborted_q[pipe_miss_entry_s1_i];
 
   // Reserve a writeback entry at allocation, or later when none is free
   logic start_miss;
@@ -471,6 +474,7 @@ module cha_rc_miss
       sent_q <= '0;
       beats_q <= '0;
       error_q <= '0;
+      aborted_q <= '0;
       trk_q <= '0;
       ack_pending_q <= '0;
       fill_picked_q <= '0;
@@ -589,6 +593,7 @@ module cha_rc_miss
           sent_q[e] <= 1'b0;
           beats_q[e] <= '0;
           error_q[e] <= 1'b0;
+          aborted_q[e] <= 1'b0;
           fill_picked_q[e] <= 1'b0;
           cursor_valid_q[e] <= 1'b0;
           age_q[e] <= '0;
@@ -601,6 +606,7 @@ module cha_rc_miss
         // End every entry of an aborted home with error responses
         if (abort_hit[e]) begin
           kind_q[e] <= ENTRY_ERROR;
+          aborted_q[e] <= 1'b1;
           if (kind_q[e] == ENTRY_DONE) valid_q[e] <= 1'b0;
           ack_pending_q[e] <= 1'b0;
           reserved_q[e] <= 1'b0;
@@ -690,10 +696,10 @@ module cha_rc_miss
     events.error_answers = RC_EVENT_W'(beat_error_done);
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
       if (timeout_report[h]) events.timeouts = events.timeouts + 1'b1;
-      miss_pipe_error_busy_o[h] = 1'b0;
+      miss_pipe_abort_busy_o[h] = 1'b0;
       for (int unsigned e = 0; e < RC_MISS; e++) begin
-        if (valid_q[e] && (kind_q[e] == ENTRY_ERROR) && (entry_home[e] == cha_rc_home_t'(h)))
-          miss_pipe_error_busy_o[h] = 1'b1;
+        if (valid_q[e] && aborted_q[e] && (entry_home[e] == cha_rc_home_t'(h)))
+          miss_pipe_abort_busy_o[h] = 1'b1;
       end
     end
   end

@@ -89,7 +89,7 @@ module cha_rc_pipe
     logic answer_data;
     logic answer_from_wb;
     logic [TXN_ID_W-1:0] trk;
-    logic error_op;
+    logic abort_error;
     logic second;
     cha_rc_tag_t second_tag;
     logic second_beat;
@@ -123,10 +123,11 @@ module cha_rc_pipe
   logic parked_s1;
   logic free_s1;
   logic entry_replay_s1;
+  logic entry_aborted_s1;
   cha_rc_miss_update_t miss_update;
   logic [RC_MISS_W:0] miss_release_count;
   cha_rc_events_t miss_events;
-  logic [RC_HOMES-1:0] miss_error_busy;
+  logic [RC_HOMES-1:0] miss_abort_busy;
   logic [RC_HOMES-1:0] miss_abort_wait;
   cha_rc_s1_op_t s1_q;
   logic s1_valid_q;
@@ -164,6 +165,7 @@ module cha_rc_pipe
       .miss_pipe_free_s1_o            (free_s1),
       .pipe_miss_entry_s1_i           (s1_q.entry),
       .miss_pipe_entry_replay_s1_o    (entry_replay_s1),
+      .miss_pipe_entry_aborted_s1_o   (entry_aborted_s1),
       .pipe_miss_update_s1_i          (miss_update),
       .pipe_miss_abort_home_s1_i      (home_s1),
       .pipe_miss_abort_wait_i         (miss_abort_wait),
@@ -190,7 +192,7 @@ module cha_rc_pipe
       .miss_regs_err_valid_o          (miss_regs_err_valid_o),
       .miss_regs_err_rec_o            (miss_regs_err_rec_o),
       .miss_regs_events_o             (miss_events),
-      .miss_pipe_error_busy_o         (miss_error_busy)
+      .miss_pipe_abort_busy_o         (miss_abort_busy)
   );
 
   logic tag_rd_en_s0;
@@ -595,7 +597,7 @@ module cha_rc_pipe
     s2_next.answer_data = recall_dirty_s1 || (recall_wb_s1 && wb_pipe_lookup_writeback_i);
     s2_next.answer_from_wb = recall_wb_s1;
     s2_next.trk = s1_q.trk;
-    s2_next.error_op = is_error_s1;
+    s2_next.abort_error = is_error_s1 && entry_aborted_s1;
     s2_next.second = is_fill_s1 && s1_q.second;
     s2_next.second_tag = s1_q.second_tag;
     s2_next.second_beat = s1_q.second_beat;
@@ -826,10 +828,10 @@ module cha_rc_pipe
 
   always_comb begin
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
-      pipe_regs_abort_busy_o[h] = abort_pending[h] || miss_error_busy[h]
+      pipe_regs_abort_busy_o[h] = abort_pending[h] || miss_abort_busy[h]
           || (abort_s1 && (home_s1 == cha_rc_home_t'(h)))
-          || (s2_valid_q && s2_q.error_op && (s2_q.home == cha_rc_home_t'(h)))
-          || (s3_valid_q && s3_q.error_op && (s3_q.home == cha_rc_home_t'(h)));
+          || (s2_valid_q && s2_q.abort_error && (s2_q.home == cha_rc_home_t'(h)))
+          || (s3_valid_q && s3_q.abort_error && (s3_q.home == cha_rc_home_t'(h)));
     end
   end
 
