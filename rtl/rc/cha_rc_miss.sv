@@ -38,6 +38,7 @@ module cha_rc_miss
     output logic             miss_pipe_cam_miss_s1_o,
     output cha_rc_miss_idx_t miss_pipe_cam_entry_s1_o,
     output logic             miss_pipe_park_hit_s1_o,
+    output logic             miss_pipe_error_hit_s1_o,
     output logic             miss_pipe_parked_s1_o,
     output logic             miss_pipe_free_s1_o,
     input  cha_rc_miss_idx_t pipe_miss_entry_s1_i,
@@ -314,6 +315,18 @@ module cha_rc_miss
   end
 
   assign miss_pipe_cam_hit_s1_o = (cam_match != '0);
+
+  // Find an entry of the line still draining error responses
+  // A request of that line must not take a new entry ahead of those waiters, so the pipeline
+  // parks it, and its retry waits until the entry has freed.
+  always_comb begin
+    miss_pipe_error_hit_s1_o = 1'b0;
+    for (int unsigned e = 0; e < RC_MISS; e++) begin
+      if (valid_q[e] && (kind_q[e] == ENTRY_ERROR) && (line_q[e] == pipe_miss_lookup_line_s1_i))
+        miss_pipe_error_hit_s1_o = 1'b1;
+    end
+  end
+
   assign miss_pipe_cam_miss_s1_o = ((cam_match & is_miss) != '0);
   assign miss_pipe_entry_replay_s1_o = valid_q[pipe_miss_entry_s1_i]
       && (kind_q[pipe_miss_entry_s1_i] == ENTRY_REPLAY);

@@ -120,6 +120,7 @@ module cha_rc_pipe
   logic cam_miss_s1;
   cha_rc_miss_idx_t cam_entry_s1;
   logic park_hit_s1;
+  logic error_hit_s1;
   logic parked_s1;
   logic free_s1;
   logic entry_replay_s1;
@@ -161,6 +162,7 @@ module cha_rc_pipe
       .miss_pipe_cam_miss_s1_o        (cam_miss_s1),
       .miss_pipe_cam_entry_s1_o       (cam_entry_s1),
       .miss_pipe_park_hit_s1_o        (park_hit_s1),
+      .miss_pipe_error_hit_s1_o       (error_hit_s1),
       .miss_pipe_parked_s1_o          (parked_s1),
       .miss_pipe_free_s1_o            (free_s1),
       .pipe_miss_entry_s1_i           (s1_q.entry),
@@ -436,8 +438,9 @@ module cha_rc_pipe
   assign is_request_s1 = is_retry_s1 || (s1_valid_q && (s1_q.op == PIPE_OP_NEW));
   assign abort_s1 = s1_valid_q && (s1_q.op == PIPE_OP_ABORT);
 
-  // Park a new request behind a parked one of its line, to keep the line's order
-  assign req_parked_line_s1 = !is_retry_s1 && park_hit_s1;
+  // Park a new request behind a parked one of its line, or while its line drains error
+  // responses, to keep the line's order. A retry that meets such an entry stays parked.
+  assign req_parked_line_s1 = (!is_retry_s1 && park_hit_s1) || error_hit_s1;
   assign req_join_s1 = is_request_s1 && !req_parked_line_s1 && cam_hit_s1;
   assign req_hit_s1 = is_request_s1 && !req_parked_line_s1 && !cam_hit_s1 && array_hit_s1;
   assign req_miss_s1 = is_request_s1 && !req_parked_line_s1 && !cam_hit_s1 && !array_hit_s1;
