@@ -383,9 +383,11 @@ A request of home ``h`` that waits for a free miss entry when the abort comes
 is not ended by it. It takes an entry after the abort and sends its read-own in
 the new epoch, which is acknowledged as usual.
 
-``HOME_STATUS.ABORT_BUSY[h]`` reads 1 from the abort until every request of
-home ``h`` that was in the cache has had its response, and ``IRQ_STATUS`` bit
-``4 + h`` is then set. This happens at every abort, the epoch change of an
+``HOME_STATUS.ABORT_BUSY[h]`` reads 1 from the abort until every request that
+the abort ended has had its error response, and ``IRQ_STATUS`` bit ``4 + h`` is
+then set. Requests parked when the abort comes are not counted, because they
+take entries after the abort and wait on the home. An error answer with no abort
+sets neither bit. This happens at every abort, the epoch change of an
 enable included. An abort that ended at least one entry also logs
 ``RC_ERR_ABORT``. A message that home ``h`` still sends for an entry that
 the abort ended is unexpected (see Completions). In the reload sequence below

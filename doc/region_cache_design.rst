@@ -338,7 +338,12 @@ therefore completes at least one request, and a replay never needs a free entry.
 A new request that misses when no entry is free, or while other requests are
 parked, goes to the parked list. A new request whose line matches a parked
 request parks too, whatever it would have done, so it cannot pass the parked
-one. The oldest parked request is retried when an entry is free, one at a time,
+one. A request whose line has an error entry parks as well, and a retry that
+meets one stays parked. The error entry leaves the CAM in the cycle its last
+beat arrives, but S0 puts its error responses ahead of new requests only from
+the next cycle, so a request picked in that cycle would otherwise take a new
+entry and could complete ahead of the old waiters. Error responses are picked
+ahead of retries, so the parked request runs after them. The oldest parked request is retried when an entry is free, one at a time,
 ahead of new requests. Hits to other lines go on while requests are parked.
 
 Abort
@@ -351,8 +356,10 @@ order. Operations of home h that were in S0 to S3 when the abort arrived still
 respond to the accelerator, but send no recall answer and no victim, and the
 victim's reservation is given back. A request among them that would allocate a
 miss entry parks instead, so it is retried after the abort like the requests
-already parked. ``pipe_regs_abort_busy_o[h]`` stays high until the last error
-response of home h has left S3.
+already parked. Each miss entry ended by the abort is marked aborted, and
+``pipe_regs_abort_busy_o[h]`` stays high until the last error response of such
+an entry of home h has left S3. Entries ended by an error answer are not
+marked, so they raise neither the busy level nor the abort done bit.
 
 From ``home_abort_i[h]`` until the abort leaves S1, the miss table offers home h
 no read-own and no acknowledge (``pipe_miss_abort_wait_i[h]``). The port gives
@@ -464,8 +471,9 @@ and the fill buffer (``cha_rc_miss_fill``).
      - The line is installed and the waiters behind the oldest are replaying.
        The entry stays in the line CAM until its list is empty.
    * - Error
-     - Ended by an error answer or an abort. The entry has left the line CAM and
-       its waiters get error responses in order.
+     - Ended by an error answer or an abort (then marked aborted). The entry has
+       left the line CAM and its waiters get error responses in order. A request
+       of its line parks until it frees.
    * - Done
      - Filled with no waiter left, but its acknowledge has not yet left. The
        entry is out of the line CAM and frees when the home unit takes the
