@@ -326,8 +326,8 @@ names an entry that is free or does not wait for that message) is taken,
 dropped, logged as ``RC_ERR_UNEXP_RSP`` or ``RC_ERR_UNEXP_DATA``, and changes
 nothing else. The one exception is an ``RSP_COMP_DATAREQ`` for an evict. It is
 logged as unexpected and answered with two beats whose poison bits are all
-set, so that a home that asks for data is not left waiting, and the evict then
-waits for its ``RSP_COMP`` as before.
+set, as a writeback's data would be, so that a home that asks for data is not
+left waiting.
 
 Order on one line
 -----------------
