@@ -5,6 +5,7 @@ BUILD ?= $(REPO)/build
 RTL_DIR ?= $(REPO)/rtl
 export BUILD RTL_DIR
 NPROC ?= $(shell nproc)
+VL_BUILD_JOBS ?= $(NPROC)
 TEST ?= host_basic
 SEED ?= 1
 SIM_OPTS ?=
@@ -22,10 +23,20 @@ RC_LINT_LIST := $(BUILD)/rc_lint.f
 FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
 .PHONY: all lint test vl-build coverage elab synth rc-synth sim unit model formal formal-deep mutants filelists clean
-.PHONY: rc-filelists rc-sim rc-vl-build rc-test
+.PHONY: rc-filelists rc-sim rc-vl-build rc-test rc-test-sim rc-test-vl test-sim test-vl ci
 .PHONY: sys-filelists sys-sim
 
 all: lint test elab
+
+# The test command of continuous integration. The checks come first, then the simulator's lists,
+# the Verilator lists and the proofs side by side, then coverage and the deliberate test bugs
+# side by side; each list shares the cores with the others.
+CI_JOBS ?= $(shell echo $$(( $(NPROC) * 3 / 8 > 1 ? $(NPROC) * 3 / 8 : 1 )))
+ci:
+	@$(MAKE) -s lint elab
+	@JOBS=$(CI_JOBS) FORMAL_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) $(MAKE) -s -j3 test-sim test-vl formal \
+	  VL_BUILD_JOBS=$(CI_JOBS)
+	@JOBS=$(CI_JOBS) MUTANT_JOBS=$(NPROC) $(MAKE) -s -j2 coverage mutants
 
 # Build file lists against RTL_DIR, so a copy of rtl/ can stand in for it
 filelists:
@@ -54,28 +65,34 @@ VL_OPT ?= -O0
 VL_BINARY := $(VL_DIR)/obj_dir/cha_tb_sim
 COVERAGE_DIR := $(BUILD)/coverage
 
-# The simulator runs the unit and top-level lists; Verilator runs the top-level list again and
-# keeps the line, branch and cover point data of every test
-test: filelists
+# The simulator runs the unit and top-level lists; Verilator runs the top-level lists again and
+# keeps the line, branch and cover point data of every test. The two halves are independent, so
+# make -j runs them side by side.
+test: test-sim test-vl
+
+test-sim: filelists rc-filelists sys-filelists
 	@echo "test: register map of the specification, sw/cha_regs.h and the RTL"
 	@python3 $(REPO)/dv/unit/regs/check_register_map.py $(REPO)
 	@echo "test: simulator $(SIMULATOR)"
 	@bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/units.list $(REPO)/dv/tests/tests.list
 	@echo "test: simulator $(SIMULATOR), formal size"
 	@SIZE=formal bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests_formal_size.list
+	@$(MAKE) -s rc-test-sim
+
+test-vl: filelists rc-filelists
 	@$(MAKE) -s vl-build
 	@echo "test: Verilator, with coverage data for make coverage"
 	@rm -rf $(COVERAGE_DIR)/data
 	@SIM_BINARY=$(REPO)/dv/coverage/run_sim.sh VL_BINARY=$(VL_BINARY) COVERAGE_DATA=$(COVERAGE_DIR)/data \
 	  bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/tests.list
-	@$(MAKE) -s rc-test
+	@$(MAKE) -s rc-test-vl
 
 vl-build: filelists
 	@mkdir -p $(VL_DIR)
 	@echo "vl-build: testbench and design in Verilator, log in $(VL_DIR)/build.log"
 	@cd $(VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --coverage-line --coverage-user $(REPO)/dv/coverage/cha_coverage.vlt \
-	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+	  --build-jobs $(VL_BUILD_JOBS) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
 	  -f $(TB_LIST) --top-module cha_tb -o cha_tb_sim > build.log 2>&1 \
 	  || { tail -20 build.log; exit 1; }
 
@@ -107,12 +124,14 @@ rc-vl-build: rc-filelists
 	@echo "rc-vl-build: region cache testbench and design in Verilator, log in $(RC_VL_DIR)/build.log"
 	@cd $(RC_VL_DIR) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --coverage-line --coverage-user $(REPO)/dv/coverage/cha_coverage.vlt \
-	  --build-jobs $(NPROC) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+	  --build-jobs $(VL_BUILD_JOBS) --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
 	  -f $(RC_TB_LIST) --top-module cha_rc_tb -o cha_rc_tb_sim > build.log 2>&1 \
 	  || { tail -20 build.log; exit 1; }
 
-# The region cache list in the simulator, then in Verilator
-rc-test: rc-filelists sys-filelists
+# The region cache's lists in the simulator, then in Verilator
+rc-test: rc-test-sim rc-test-vl
+
+rc-test-sim: rc-filelists sys-filelists
 	@echo "test: region cache register map of the specification, sw/cha_rc_regs.h and the RTL"
 	@python3 $(REPO)/dv/unit/rc_regs/check_rc_register_map.py $(REPO)
 	@echo "test: region cache, simulator $(SIMULATOR)"
@@ -121,6 +140,8 @@ rc-test: rc-filelists sys-filelists
 	@SIZE=formal TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests_formal_size.list
 	@echo "test: region cache on the home agent, simulator $(SIMULATOR)"
 	@TB=sys bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/sys_tests.list
+
+rc-test-vl: rc-filelists
 	@$(MAKE) -s rc-vl-build
 	@echo "test: region cache, Verilator, with coverage data for make coverage"
 	@rm -rf $(RC_COVERAGE_DIR)/data
