@@ -12,15 +12,22 @@ const
   STORES: 1;
   ERRORS: false;
 
-  -- Put a victim's line in the writeback CAM when the fill decides, not when
-  -- its data arrives
-  FIX_VICTIM_CAM: true;
+  -- Hold a request, replay or recall in S1 while its line is a victim in S2
+  -- or S3, not yet in the writeback table
+  FIX_VICTIM_WAIT: true;
   -- Forward a fill's tag write to the operation one behind it
   FIX_TAG_BYPASS: true;
-  -- Hold an access in the data stage behind a write of its macro
+  -- Hold an operation in S1 when it would use in S2 a macro that S2 writes in S3
   FIX_MACRO_STALL: true;
-  -- Queue a request behind older requests to its line that wait to replay
-  FIX_REPLAY_ORDER: true;
+  -- Keep a filled entry in the line CAM until its waiters have replayed
+  FIX_REPLAY_STATE: true;
+  -- Let a fill complete a second load only with the response register empty
+  -- and no such fill in S1 to S3
+  FIX_SECOND_LIMIT: true;
+  -- Send a read-own only once the entry holds its writeback reservation
+  FIX_RESERVE_SEND: true;
+  -- Hold a recall at S0 while its line has a filled entry, and pick that fill
+  FIX_RECALL_BLOCK: true;
   -- Answer a recall of an unsent writeback with its data and cancel it
   FIX_UNSENT_ANSWER: true;
   -- Apply a writeback entry's free to a miss entry allocated in that cycle
@@ -36,6 +43,7 @@ type
   Way: 0..NW-1;
   Version: 0..STORES;
   Tag: 1..NQ;
+  TagOrNone: 0..NQ;
   MissIdx: 1..NM;
   MissOrNone: 0..NM;
   WbIdx: 1..NWB;
@@ -43,7 +51,10 @@ type
   Serial: 0..BUDGET-1;
 
   ReqOp: enum {LOAD, STORE_FULL, STORE_PART};
-  ReqState: enum {R_FREE, R_PIPE, R_MISS, R_REPLAY, R_PARK};
+
+  -- Request: in the pipeline, waiting in an entry's list, picked from that
+  -- list for a replay or error op, parked, or picked as the parked retry
+  ReqState: enum {R_FREE, R_PIPE, R_WAIT, R_LISTED_PIPE, R_PARK, R_RETRY};
 
   Request: record
     st: ReqState;
@@ -51,26 +62,25 @@ type
     line: Line;
     serial: Serial;
     entry: MissIdx;
-    failed: boolean;
   end;
 
-  -- Miss entry: reserved and waiting to send, sent, both beats in, fill
-  -- picked, out of the line CAM until the fill writes its data, and filled
-  -- with its acknowledge still waiting for the home port
-  MissState: enum {M_FREE, M_WAIT, M_SENT, M_FILLED, M_PIPE, M_DONE, M_ACK};
+  -- Miss entry: waiting for its reservation, the writeback table and the
+  -- send, sent, both beats in, fill picked, installed with waiters replaying,
+  -- ended by an error answer, and done with its acknowledge still to leave
+  MissState: enum {M_FREE, M_MISS, M_SENT, M_FILLED, M_PIPE, M_REPLAY, M_ERROR, M_DONE};
 
   Miss: record
     st: MissState;
     line: Line;
+    reserved: boolean;
     wbheld: boolean;
     ackpend: boolean;
     fill: Version;
-    failed: boolean;
   end;
 
-  -- Writeback entry: claimed by a fill with its data still to come, ready to
-  -- send, sent, sending data, recalled after the send, cancelled by a recall
-  WbState: enum {W_FREE, W_CLAIMED, W_UNSENT, W_SENT, W_DATA, W_RECALLED, W_CANCEL};
+  -- Writeback entry: queued, sent, sending data, recalled after the send,
+  -- cancelled by a recall
+  WbState: enum {W_FREE, W_UNSENT, W_SENT, W_DATA, W_RECALLED, W_CANCEL};
 
   Writeback: record
     st: WbState;
@@ -79,7 +89,7 @@ type
     data: Version;
   end;
 
-  Kind: enum {K_REQ, K_FILL, K_RECALL};
+  Kind: enum {K_REQ, K_RETRY, K_REPLAY, K_ERROR, K_FILL, K_RECALL};
   Action: enum {A_NONE, A_ERROR, A_LOAD, A_STORE_FULL, A_STORE_PART, A_FILL, A_FILL_VICTIM,
                 A_RECALL_DATA, A_RECALL_NODATA, A_RECALL_WB};
 
@@ -88,10 +98,15 @@ type
     kind: Kind;
     line: Line;
     req: Tag;
+    second: boolean;
+    req2: Tag;
     entry: MissIdx;
+    reservation: boolean;
     action: Action;
     way: Way;
     data: Version;
+    victimLine: Line;
+    victimDirty: boolean;
     victimData: Version;
     wb: WbIdx;
     withData: boolean;
@@ -134,7 +149,13 @@ type
     data: Version;
   end;
 
-  PickKind: enum {P_STALL, P_FILL, P_RECALL, P_REPLAY, P_NEW};
+  Response: record
+    req: Tag;
+    data: Version;
+    failed: boolean;
+  end;
+
+  PickKind: enum {P_STALL, P_FILL, P_RECALL, P_REPLAY, P_RETRY, P_NEW};
 
   HomeState: enum {H_IDLE, H_GRANT, H_RECALL, H_WB_DATA};
 
@@ -157,13 +178,12 @@ var
   s3: Operation;
   turn: boolean;
   fillsAhead: 0..2;
-  force: MissOrNone;
+  held: boolean;
+  heldRsp: Response;
 
   -- Tables
   reqs: array [Tag] of Request;
   miss: array [MissIdx] of Miss;
-  fillq: array [0..NM-1] of MissIdx;
-  fillCount: 0..NM;
   wbs: array [WbIdx] of Writeback;
   reserved: 0..NWB;
   answers: array [0..QD-1] of Answer;
@@ -204,16 +224,6 @@ procedure pushRecall(x: Line);
 begin
   if recallCount = NL then error "recall queue overflow"; endif;
   recalls[recallCount] := x;
-  recallCount := recallCount + 1;
-end;
-
-procedure pushRecallFront(x: Line);
-begin
-  if recallCount = NL then error "recall queue overflow"; endif;
-  for i := NL-1 to 1 by -1 do
-    if i <= recallCount then recalls[i] := recalls[i - 1]; endif;
-  end;
-  recalls[0] := x;
   recallCount := recallCount + 1;
 end;
 
@@ -283,15 +293,6 @@ begin
   undefine answers[answerCount];
 end;
 
-procedure popFill();
-begin
-  for i: 0..NM-1 do
-    if i + 1 < fillCount then fillq[i] := fillq[i + 1]; endif;
-  end;
-  fillCount := fillCount - 1;
-  undefine fillq[fillCount];
-end;
-
 -- Table helpers
 
 procedure clearOp(var o: Operation);
@@ -320,7 +321,21 @@ end;
 
 function inMissCam(m: MissIdx): boolean;
 begin
-  return miss[m].st != M_FREE & miss[m].st != M_DONE & miss[m].st != M_ACK;
+  switch miss[m].st
+  case M_MISS, M_SENT, M_FILLED, M_PIPE:
+    return true;
+  case M_REPLAY:
+    return FIX_REPLAY_STATE;
+  else
+    return false;
+  endswitch;
+end;
+
+-- Entry states in which the line is not yet installed
+function waitsForLine(m: MissIdx): boolean;
+begin
+  return miss[m].st = M_MISS | miss[m].st = M_SENT | miss[m].st = M_FILLED |
+         miss[m].st = M_PIPE;
 end;
 
 function missCam(x: Line): MissOrNone;
@@ -336,8 +351,7 @@ end;
 function wbCam(x: Line): WbOrNone;
 begin
   for e: WbIdx do
-    -- A claimed entry is seen only once its data has arrived
-    if wbs[e].st != W_FREE & (FIX_VICTIM_CAM | wbs[e].st != W_CLAIMED) then
+    if wbs[e].st != W_FREE then
       if wbs[e].line = x then return e; endif;
     endif;
   end;
@@ -370,7 +384,7 @@ begin
   return 0;
 end;
 
-function freeTag(): 0..NQ;
+function freeTag(): TagOrNone;
 begin
   for t: Tag do
     if reqs[t].st = R_FREE then return t; endif;
@@ -378,19 +392,20 @@ begin
   return 0;
 end;
 
-function resourcesFree(): boolean;
+function listed(t: Tag): boolean;
 begin
-  return freeMissEntry() != 0 & freeWbCount() > reserved;
+  return reqs[t].st = R_WAIT | reqs[t].st = R_LISTED_PIPE;
 end;
 
--- Oldest request waiting on miss entry m
-function oldestWaiter(m: MissIdx): 0..NQ;
-var best: 0..NQ;
+-- Oldest request in entry m's list that is not in the pipeline, after serial
+-- floor when after is set
+function nextWaiter(m: MissIdx; after: boolean; floor: Serial): TagOrNone;
+var best: TagOrNone;
 begin
   best := 0;
   for t: Tag do
-    if reqs[t].st = R_MISS then
-      if reqs[t].entry = m then
+    if reqs[t].st = R_WAIT then
+      if reqs[t].entry = m & (!after | reqs[t].serial > floor) then
         if best = 0 then
           best := t;
         elsif reqs[t].serial < reqs[best].serial then
@@ -402,12 +417,34 @@ begin
   return best;
 end;
 
-function oldestReplay(): 0..NQ;
-var best: 0..NQ;
+function listEmpty(m: MissIdx): boolean;
+begin
+  for t: Tag do
+    if listed(t) then
+      if reqs[t].entry = m then return false; endif;
+    endif;
+  end;
+  return true;
+end;
+
+function anyParked(): boolean;
+begin
+  return exists t: Tag do reqs[t].st = R_PARK | reqs[t].st = R_RETRY end;
+end;
+
+function parkedLine(x: Line): boolean;
+begin
+  return exists t: Tag do
+    (reqs[t].st = R_PARK | reqs[t].st = R_RETRY) & reqs[t].line = x
+  end;
+end;
+
+function oldestParked(): TagOrNone;
+var best: TagOrNone;
 begin
   best := 0;
   for t: Tag do
-    if reqs[t].st = R_REPLAY then
+    if reqs[t].st = R_PARK then
       if best = 0 then
         best := t;
       elsif reqs[t].serial < reqs[best].serial then
@@ -416,6 +453,48 @@ begin
     endif;
   end;
   return best;
+end;
+
+function retryValid(): boolean;
+begin
+  return oldestParked() != 0 & freeMissEntry() != 0 &
+         !(exists t: Tag do reqs[t].st = R_RETRY end);
+end;
+
+-- Lowest entry that replays or drains its errors and has a waiter to pick
+function replayEntry(): MissOrNone;
+begin
+  for m: MissIdx do
+    if miss[m].st = M_REPLAY | miss[m].st = M_ERROR then
+      if nextWaiter(m, false, 0) != 0 then return m; endif;
+    endif;
+  end;
+  return 0;
+end;
+
+-- Entry whose grant is in and whose fill has not been picked, for line x
+function filledEntry(x: Line): MissOrNone;
+begin
+  for m: MissIdx do
+    if miss[m].st = M_FILLED then
+      if miss[m].line = x then return m; endif;
+    endif;
+  end;
+  return 0;
+end;
+
+function lowestFilled(): MissOrNone;
+begin
+  for m: MissIdx do
+    if miss[m].st = M_FILLED then return m; endif;
+  end;
+  return 0;
+end;
+
+function recallBlocked(): boolean;
+begin
+  if recallCount = 0 | !FIX_RECALL_BLOCK then return false; endif;
+  return filledEntry(recalls[0]) != 0;
 end;
 
 function lineHit(x: Line; o: Operation): 0..NW;
@@ -439,33 +518,101 @@ begin
   return false;
 end;
 
+-- Victim way: an invalid way first, otherwise pseudo-LRU
+function fillWay(): Way;
+begin
+  for u: Way do
+    if !valid[u] then return u; endif;
+  end;
+  return plru;
+end;
+
+-- S1 stall
+
+-- Way whose macro the operation in S1 would use in S2, plus one
+function useInS2(): 0..NW;
+var w: 0..NW;
+begin
+  if !s1.valid then return 0; endif;
+  switch s1.kind
+  case K_REQ, K_RETRY:
+    if s1.kind = K_REQ & parkedLine(s1.line) then return 0; endif;
+    if missCam(s1.line) != 0 then return 0; endif;
+    return lineHit(s1.line, s1);
+  case K_REPLAY:
+    if miss[s1.entry].st != M_REPLAY then return 0; endif;
+    return lineHit(s1.line, s1);
+  case K_FILL:
+    return fillWay() + 1;
+  case K_RECALL:
+    w := lineHit(s1.line, s1);
+    if w != 0 then
+      if dirty[w - 1] then return w; endif;
+    endif;
+    return 0;
+  else
+    return 0;
+  endswitch;
+end;
+
+function macroHazard(): boolean;
+var w: 0..NW;
+begin
+  if !s2.valid then return false; endif;
+  if s2.action != A_STORE_PART & s2.action != A_FILL_VICTIM then return false; endif;
+  w := useInS2();
+  return w != 0 & w - 1 = s2.way;
+end;
+
+function victimConflict(): boolean;
+begin
+  if !s1.valid then return false; endif;
+  if s1.kind = K_FILL | s1.kind = K_ERROR then return false; endif;
+  return (s2.valid & s2.action = A_FILL_VICTIM & s2.victimLine = s1.line) |
+         (s3.valid & s3.action = A_FILL_VICTIM & s3.victimLine = s1.line);
+end;
+
+function s1Stall(): boolean;
+begin
+  return (FIX_MACRO_STALL & macroHazard()) | (FIX_VICTIM_WAIT & victimConflict());
+end;
+
 -- Pick stage
 
-function macroConflict(): boolean;
+function fillFirst(): boolean;
+var recallOk: boolean;
 begin
-  if !FIX_MACRO_STALL | !s2.valid | !s3.valid then return false; endif;
-  if s3.action != A_STORE_PART & s3.action != A_FILL_VICTIM then return false; endif;
-  if s2.action = A_ERROR | s2.action = A_RECALL_NODATA | s2.action = A_RECALL_WB then
-    return false;
-  endif;
-  return s2.way = s3.way;
+  recallOk := recallCount > 0 & !recallBlocked();
+  return lowestFilled() != 0 & (recallBlocked() | !recallOk | !turn | !FIX_TURNS);
 end;
 
 function pickKind(): PickKind;
-var fillReady: boolean;
 begin
-  if macroConflict() then return P_STALL; endif;
-  if force != 0 then
-    if miss[force].st = M_FILLED then return P_FILL; endif;
-  endif;
-  fillReady := fillCount > 0;
-  if fillReady & recallCount > 0 then
-    if turn & FIX_TURNS then return P_RECALL; else return P_FILL; endif;
-  endif;
-  if fillReady then return P_FILL; endif;
-  if recallCount > 0 then return P_RECALL; endif;
-  if oldestReplay() != 0 then return P_REPLAY; endif;
+  if s1Stall() then return P_STALL; endif;
+  if fillFirst() then return P_FILL; endif;
+  if recallCount > 0 & !recallBlocked() then return P_RECALL; endif;
+  if replayEntry() != 0 then return P_REPLAY; endif;
+  if retryValid() then return P_RETRY; endif;
   return P_NEW;
+end;
+
+-- A fill may complete its second waiter when that one is a load
+function secondLoad(m: MissIdx): boolean;
+var t: TagOrNone;
+var u: TagOrNone;
+begin
+  t := nextWaiter(m, false, 0);
+  if t = 0 then return false; endif;
+  u := nextWaiter(m, true, reqs[t].serial);
+  if u = 0 then return false; endif;
+  return reqs[u].op = LOAD;
+end;
+
+function secondAllowed(): boolean;
+begin
+  if !FIX_SECOND_LIMIT then return true; endif;
+  return !held & !(s1.valid & s1.second) & !(s2.valid & s2.second) &
+         !(s3.valid & s3.second);
 end;
 
 -- Responses to the accelerator
@@ -495,6 +642,16 @@ begin
   freeReq(t);
 end;
 
+-- A filled entry whose list is empty frees, or waits for its acknowledge
+procedure finishEntry(m: MissIdx);
+begin
+  if miss[m].ackpend & FIX_ACK_HOLD then
+    miss[m].st := M_DONE;
+  else
+    freeMiss(m);
+  endif;
+end;
+
 startstate
 begin
   for w: Way do
@@ -509,11 +666,10 @@ begin
   clearOp(s3);
   turn := false;
   fillsAhead := 0;
-  force := 0;
+  held := false;
+  undefine heldRsp;
   for t: Tag do freeReq(t); end;
   for m: MissIdx do freeMiss(m); end;
-  undefine fillq;
-  fillCount := 0;
   for e: WbIdx do freeWb(e); end;
   reserved := 0;
   undefine answers;
@@ -558,11 +714,13 @@ rule "cycle"
 var
   pick: PickKind;
   stall: boolean;
+  reserveOk: boolean;
+  mayTakeSecond: boolean;
   next1: Operation;
   next2: Operation;
-  next3: Operation;
   o: Operation;
-  t: 0..NQ;
+  t: TagOrNone;
+  u2: TagOrNone;
   m: MissOrNone;
   e: WbOrNone;
   w: 0..NW;
@@ -570,28 +728,65 @@ var
   freedLines: array [Line] of boolean;
   allocated: MissOrNone;
   fillBypass: boolean;
-  fillWay: Way;
+  fillWayNow: Way;
   oldTag: LineOrNone;
   wantMiss: MissOrNone;
   wantWb: WbOrNone;
+  first: boolean;
+  firstRsp: Response;
+  second: boolean;
+  secondRsp: Response;
+  blocked: boolean;
+  done1: boolean;
+  pickEntry: MissOrNone;
+  pickTag: TagOrNone;
+  pickSecond: boolean;
+  pickError: boolean;
 begin
+  -- Sample the registered state that S0 and the tables decide on
   pick := pickKind();
   stall := pick = P_STALL;
+  reserveOk := freeWbCount() > reserved;
+  mayTakeSecond := secondAllowed();
+  blocked := recallBlocked();
+  pickEntry := 0;
+  pickTag := 0;
+  pickSecond := false;
+  pickError := false;
+  if pick = P_FILL then
+    if blocked then
+      pickEntry := filledEntry(recalls[0]);
+    else
+      pickEntry := lowestFilled();
+    endif;
+    pickSecond := secondLoad(pickEntry) & mayTakeSecond;
+  elsif pick = P_REPLAY then
+    pickEntry := replayEntry();
+    pickTag := nextWaiter(pickEntry, false, 0);
+    pickError := miss[pickEntry].st = M_ERROR;
+  elsif pick = P_RETRY then
+    pickTag := oldestParked();
+  endif;
   for y: Line do freedLines[y] := false; end;
   allocated := 0;
   fillBypass := false;
-  undefine fillWay;
+  undefine fillWayNow;
   undefine oldTag;
   clearOp(next1);
   clearOp(next2);
-  clearOp(next3);
+  first := false;
+  second := false;
+  undefine firstRsp;
+  undefine secondRsp;
 
   -- Send one request to the home, alternating between the tables. A writeback
   -- sent in the cycle a recall finds it counts as sent.
   wantMiss := 0;
   for u: MissIdx do
-    if wantMiss = 0 & miss[u].st = M_WAIT then
-      if !miss[u].wbheld then wantMiss := u; endif;
+    if wantMiss = 0 & miss[u].st = M_MISS then
+      if !miss[u].wbheld & !miss[u].ackpend & (miss[u].reserved | !FIX_RESERVE_SEND) then
+        wantMiss := u;
+      endif;
     endif;
   end;
   wantWb := 0;
@@ -604,11 +799,7 @@ begin
     if wantMiss != 0 & (wantWb = 0 | !nextTable) then
       x := miss[wantMiss].line;
       if arrayHolds(x) then error "read-own for a line the cache holds"; endif;
-      for u: WbIdx do
-        if wbs[u].st != W_FREE then
-          if wbs[u].line = x then error "read-own for a line with a writeback entry"; endif;
-        endif;
-      end;
+      if wbCam(x) != 0 then error "read-own for a line with a writeback entry"; endif;
       reqch[reqCount].kind := Q_READ_OWN;
       reqch[reqCount].line := x;
       reqch[reqCount].entry := wantMiss;
@@ -635,144 +826,163 @@ begin
     x := o.line;
     o.action := A_NONE;
     switch o.kind
-    case K_REQ:
+    case K_REQ, K_RETRY:
       t := o.req;
       m := missCam(x);
-      if reqs[t].failed then
-        o.action := A_ERROR;
+      w := lineHit(x, o);
+      if o.kind = K_REQ & parkedLine(x) then
+        -- Park behind a parked request of the line
+        reqs[t].st := R_PARK;
       elsif m != 0 then
         -- Join the line's miss entry behind its waiters
         for u: Tag do
-          if reqs[u].st = R_MISS then
+          if listed(u) then
             if reqs[u].entry = m & reqs[u].serial > reqs[t].serial then
               error "request joins a miss entry ahead of a newer one";
             endif;
           endif;
         end;
-        reqs[t].st := R_MISS;
+        reqs[t].st := R_WAIT;
         reqs[t].entry := m;
-      else
-        -- Wait behind older requests to the line that wait to replay
-        for u: Tag do
-          if FIX_REPLAY_ORDER & u != t &
-             (reqs[u].st = R_REPLAY | reqs[u].st = R_PARK) then
-            if reqs[u].line = x & reqs[u].serial < reqs[t].serial &
-               reqs[t].st = R_PIPE then
-              reqs[t].st := reqs[u].st;
-            endif;
-          endif;
-        end;
-        if reqs[t].st = R_PIPE then
-          w := lineHit(x, o);
-          if w != 0 then
-            o.way := w - 1;
-            if NW = 2 then plru := 1 - o.way; endif;
-            if reqs[t].op = LOAD then
-              o.action := A_LOAD;
-            else
-              decided[x] := decided[x] + 1;
-              o.data := decided[x];
-              dirty[o.way] := true;
-              if reqs[t].op = STORE_FULL then
-                o.action := A_STORE_FULL;
-              else
-                o.action := A_STORE_PART;
-              endif;
-            endif;
-          elsif resourcesFree() then
-            -- Allocate a miss entry and reserve a writeback entry for its victim
-            m := freeMissEntry();
-            undefine miss[m];
-            miss[m].st := M_WAIT;
-            miss[m].line := x;
-            miss[m].wbheld := wbCam(x) != 0;
-            miss[m].ackpend := false;
-            miss[m].failed := false;
-            reserved := reserved + 1;
-            reqs[t].st := R_MISS;
-            reqs[t].entry := m;
-            allocated := m;
+      elsif w != 0 then
+        o.way := w - 1;
+        if NW = 2 then plru := 1 - o.way; endif;
+        if reqs[t].op = LOAD then
+          o.action := A_LOAD;
+        else
+          decided[x] := decided[x] + 1;
+          o.data := decided[x];
+          dirty[o.way] := true;
+          if reqs[t].op = STORE_FULL then
+            o.action := A_STORE_FULL;
           else
-            reqs[t].st := R_PARK;
+            o.action := A_STORE_PART;
           endif;
         endif;
+        reqs[t].st := R_PIPE;
+      elsif freeMissEntry() != 0 & (o.kind = K_RETRY | !anyParked()) then
+        -- Allocate a miss entry; its reservation may come later
+        m := freeMissEntry();
+        undefine miss[m];
+        miss[m].st := M_MISS;
+        miss[m].line := x;
+        miss[m].reserved := false;
+        miss[m].wbheld := wbCam(x) != 0;
+        miss[m].ackpend := false;
+        reqs[t].st := R_WAIT;
+        reqs[t].entry := m;
+        allocated := m;
+      else
+        -- A retry that finds no entry stays at the head of the parked list
+        reqs[t].st := R_PARK;
       endif;
+
+    case K_REPLAY:
+      t := o.req;
+      m := o.entry;
+      w := lineHit(x, o);
+      if miss[m].st != M_REPLAY then
+        -- The entry has missed again, so the replay stays in its list
+        reqs[t].st := R_WAIT;
+      elsif w != 0 then
+        o.way := w - 1;
+        if NW = 2 then plru := 1 - o.way; endif;
+        if reqs[t].op = LOAD then
+          o.action := A_LOAD;
+        else
+          decided[x] := decided[x] + 1;
+          o.data := decided[x];
+          dirty[o.way] := true;
+          if reqs[t].op = STORE_FULL then
+            o.action := A_STORE_FULL;
+          else
+            o.action := A_STORE_PART;
+          endif;
+        endif;
+        reqs[t].st := R_PIPE;
+        undefine reqs[t].entry;
+        if listEmpty(m) then finishEntry(m); endif;
+      else
+        -- Missed again: the entry goes back to a miss with this replay at its head
+        miss[m].st := M_MISS;
+        miss[m].reserved := false;
+        miss[m].wbheld := wbCam(x) != 0;
+        reqs[t].st := R_WAIT;
+        allocated := m;
+      endif;
+
+    case K_ERROR:
+      t := o.req;
+      m := o.entry;
+      o.action := A_ERROR;
+      reqs[t].st := R_PIPE;
+      undefine reqs[t].entry;
+      if listEmpty(m) then freeMiss(m); endif;
 
     case K_FILL:
       m := o.entry;
       if miss[m].st != M_PIPE then error "fill of an entry that is not picked"; endif;
-      if miss[m].failed then
-        -- An error answer installs nothing, and every waiter gets an error
-        reserved := reserved - 1;
-        t := oldestWaiter(m);
-        if t = 0 then error "fill with no waiting request"; endif;
-        o.req := t;
-        o.action := A_ERROR;
-        reqs[t].st := R_PIPE;
-        for u: Tag do
-          if reqs[u].st = R_MISS then
-            if reqs[u].entry = m then
-              reqs[u].st := R_REPLAY;
-              reqs[u].failed := true;
-            endif;
-          endif;
-        end;
-        miss[m].st := M_DONE;
-      else
-      -- Victim way: an invalid way first, otherwise pseudo-LRU
-      w := 0;
-      for u: Way do
-        if w = 0 & !valid[u] then w := u + 1; endif;
-      end;
-      if w = 0 then w := plru + 1; endif;
-      o.way := w - 1;
+      o.way := fillWay();
       if NW = 2 then plru := 1 - o.way; endif;
+      o.reservation := miss[m].reserved;
+      miss[m].reserved := false;
       if valid[o.way] then
         o.action := A_FILL_VICTIM;
-        e := freeWbEntry();
-        if e = 0 | reserved = 0 then error "victim without a reserved writeback entry"; endif;
-        o.wb := e;
-        undefine wbs[e];
-        wbs[e].st := W_CLAIMED;
-        wbs[e].line := tags[o.way];
-        wbs[e].dirty := dirty[o.way];
+        o.victimLine := tags[o.way];
+        o.victimDirty := dirty[o.way];
       else
         o.action := A_FILL;
       endif;
-      reserved := reserved - 1;
       fillBypass := true;
-      fillWay := o.way;
+      fillWayNow := o.way;
       oldTag := tags[o.way];
       tags[o.way] := x;
       valid[o.way] := true;
       dirty[o.way] := false;
       o.data := miss[m].fill;
 
-      -- The fill completes the oldest waiter, the others replay
-      t := oldestWaiter(m);
+      -- Complete the oldest waiter, and the next one when S0 allowed it
+      t := nextWaiter(m, false, 0);
       if t = 0 then error "fill with no waiting request"; endif;
       o.req := t;
       reqs[t].st := R_PIPE;
+      undefine reqs[t].entry;
       if reqs[t].op != LOAD then
         decided[x] := decided[x] + 1;
         o.data := decided[x];
         dirty[o.way] := true;
       endif;
-      for u: Tag do
-        if reqs[u].st = R_MISS then
-          if reqs[u].entry = m then reqs[u].st := R_REPLAY; endif;
-        endif;
-      end;
-      miss[m].st := M_DONE;
+      if o.second then
+        u2 := nextWaiter(m, true, reqs[t].serial);
+        if u2 = 0 then error "second completion without a waiter"; endif;
+        if reqs[u2].op != LOAD then error "second completion of a store"; endif;
+        o.req2 := u2;
+        reqs[u2].st := R_PIPE;
+        undefine reqs[u2].entry;
+      endif;
+      if listEmpty(m) then
+        finishEntry(m);
+      else
+        miss[m].st := M_REPLAY;
       endif;
 
     case K_RECALL:
       e := wbCam(x);
       m := missCam(x);
       w := lineHit(x, o);
-      if e != 0 then
+      if w != 0 then
+        o.way := w - 1;
+        o.withData := dirty[o.way];
+        if dirty[o.way] then
+          o.action := A_RECALL_DATA;
+        else
+          o.action := A_RECALL_NODATA;
+        endif;
+        valid[o.way] := false;
+        dirty[o.way] := false;
+      elsif e != 0 then
         switch wbs[e].st
-        case W_CLAIMED, W_UNSENT:
+        case W_UNSENT:
           if FIX_UNSENT_ANSWER then
             o.action := A_RECALL_WB;
             o.withData := wbs[e].dirty;
@@ -791,25 +1001,15 @@ begin
           error "recall meets a writeback entry the home has already answered";
         endswitch;
       elsif m != 0 then
-        if miss[m].st = M_FILLED | miss[m].st = M_PIPE then
-          -- The fill goes next and the recall waits for its next turn
-          if miss[m].st = M_FILLED then force := m; endif;
-          pushRecallFront(x);
-          turn := true;
-          o.action := A_NONE;
+        if miss[m].st = M_FILLED & !FIX_RECALL_BLOCK then
+          -- Without the hold the line is not held yet and is answered so
+          o.action := A_RECALL_NODATA;
+          o.withData := false;
+        elsif miss[m].st = M_FILLED then
+          error "recall passes a filled miss entry";
         else
           error "recall of a line whose grant was not acknowledged";
         endif;
-      elsif w != 0 then
-        o.way := w - 1;
-        o.withData := dirty[o.way];
-        if dirty[o.way] then
-          o.action := A_RECALL_DATA;
-        else
-          o.action := A_RECALL_NODATA;
-        endif;
-        valid[o.way] := false;
-        dirty[o.way] := false;
       else
         o.action := A_RECALL_NODATA;
         o.withData := false;
@@ -818,11 +1018,11 @@ begin
     if o.action != A_NONE then next2 := o; endif;
   endif;
 
-  -- S2: data access, unless it waits for the write in S3
-  if stall then
-    next2 := s2;
-    next1 := s1;
-  elsif s2.valid then
+  -- S1 holds its operation, and S0 picks nothing
+  if stall then next1 := s1; endif;
+
+  -- S2: data access
+  if s2.valid then
     o := s2;
     switch o.action
     case A_LOAD:
@@ -837,36 +1037,52 @@ begin
       o.data := macro[o.way];
     else
     endswitch;
-    next3 := o;
+    s2 := o;
   endif;
 
-  -- S3: merge and fill writes, responses and recall answers
+  -- S3: merge and fill writes, responses, recall answers and victims
   if s3.valid then
     o := s3;
     switch o.action
     case A_ERROR:
-      if o.kind = K_FILL then freeMiss(o.entry); endif;
-      respond(o.req, 0, true);
-    case A_LOAD:
-      respond(o.req, o.data, false);
-    case A_STORE_FULL:
-      respond(o.req, o.data, false);
-    case A_STORE_PART:
-      macro[o.way] := o.data;
-      respond(o.req, o.data, false);
+      first := true;
+      firstRsp.req := o.req;
+      firstRsp.data := 0;
+      firstRsp.failed := true;
+    case A_LOAD, A_STORE_FULL, A_STORE_PART:
+      if o.action = A_STORE_PART then macro[o.way] := o.data; endif;
+      first := true;
+      firstRsp.req := o.req;
+      firstRsp.data := o.data;
+      firstRsp.failed := false;
     case A_FILL, A_FILL_VICTIM:
+      -- The victim takes its reservation and a free entry, or the
+      -- reservation is given back
       if o.action = A_FILL_VICTIM then
         macro[o.way] := o.data;
-        e := o.wb;
+        e := freeWbEntry();
+        if e = 0 | !o.reservation | reserved = 0 then
+          error "victim without a reserved writeback entry";
+        endif;
+        undefine wbs[e];
+        wbs[e].st := W_UNSENT;
+        wbs[e].line := o.victimLine;
+        wbs[e].dirty := o.victimDirty;
         wbs[e].data := o.victimData;
-        if wbs[e].st = W_CLAIMED then wbs[e].st := W_UNSENT; endif;
+        reserved := reserved - 1;
+      elsif o.reservation then
+        reserved := reserved - 1;
       endif;
-      if miss[o.entry].ackpend & FIX_ACK_HOLD then
-        miss[o.entry].st := M_ACK;
-      else
-        freeMiss(o.entry);
+      first := true;
+      firstRsp.req := o.req;
+      firstRsp.data := o.data;
+      firstRsp.failed := false;
+      if o.second then
+        second := true;
+        secondRsp.req := o.req2;
+        secondRsp.data := o.data;
+        secondRsp.failed := false;
       endif;
-      respond(o.req, o.data, false);
     case A_RECALL_DATA, A_RECALL_NODATA, A_RECALL_WB:
       if answerCount = QD then error "answer buffer overflow"; endif;
       undefine answers[answerCount];
@@ -887,20 +1103,40 @@ begin
     endswitch;
   endif;
 
-  -- Inbound grant: both beats in the fill buffer, so acknowledge
+  -- One response a cycle; the register holds the one that cannot leave yet
+  if held then
+    respond(heldRsp.req, heldRsp.data, heldRsp.failed);
+    if first then
+      if second then error "response register overflow"; endif;
+      heldRsp := firstRsp;
+    else
+      held := false;
+      undefine heldRsp;
+    endif;
+  elsif first then
+    respond(firstRsp.req, firstRsp.data, firstRsp.failed);
+    if second then
+      held := true;
+      heldRsp := secondRsp;
+    endif;
+  endif;
+
+  -- Inbound grant: both beats in the fill buffer, so acknowledge, or end the
+  -- entry on an error answer and give its reservation back
   if grantCount > 0 then
     m := grants[0].entry;
     if miss[m].st != M_SENT | miss[m].line != grants[0].line then
       error "grant for a miss entry that did not ask";
     endif;
-    miss[m].st := M_FILLED;
-    miss[m].failed := grants[0].failed;
-    if !grants[0].failed then
+    if grants[0].failed then
+      miss[m].st := M_ERROR;
+      if miss[m].reserved then reserved := reserved - 1; endif;
+      miss[m].reserved := false;
+    else
+      miss[m].st := M_FILLED;
       miss[m].fill := grants[0].data;
       miss[m].ackpend := true;
     endif;
-    fillq[fillCount] := m;
-    fillCount := fillCount + 1;
     popGrant();
   endif;
 
@@ -942,7 +1178,7 @@ begin
     elsif wantMiss != 0 then
       pushUp(U_ACK, miss[wantMiss].line, 0);
       miss[wantMiss].ackpend := false;
-      if miss[wantMiss].st = M_ACK then freeMiss(wantMiss); endif;
+      if miss[wantMiss].st = M_DONE then freeMiss(wantMiss); endif;
     elsif wantWb != 0 then
       pushUp(U_WB_DATA, wbs[wantWb].line, wbs[wantWb].data);
       freedLines[wbs[wantWb].line] := true;
@@ -954,57 +1190,71 @@ begin
   for y: Line do
     if freedLines[y] then
       for u: MissIdx do
-        if miss[u].st = M_WAIT & (FIX_FREE_SAME_CYCLE | u != allocated) then
+        if miss[u].st = M_MISS & (FIX_FREE_SAME_CYCLE | u != allocated) then
           if miss[u].line = y then miss[u].wbheld := false; endif;
         endif;
       end;
     endif;
   end;
 
-  -- S0: pick the next operation
-  switch pick
-  case P_FILL:
-    m := 0;
-    if force != 0 then
-      if miss[force].st = M_FILLED then m := force; endif;
-    endif;
-    if m = 0 then m := fillq[0]; endif;
-    for i: 0..NM-1 do
-      if i < fillCount then
-        if fillq[i] = m then
-          for k: 0..NM-1 do
-            if k >= i & k + 1 < fillCount then fillq[k] := fillq[k + 1]; endif;
-          end;
+  -- Reserve for one waiting miss entry a cycle
+  if reserveOk then
+    done1 := false;
+    for u: MissIdx do
+      if !done1 & miss[u].st = M_MISS then
+        if !miss[u].reserved then
+          miss[u].reserved := true;
+          reserved := reserved + 1;
+          done1 := true;
         endif;
       endif;
     end;
-    fillCount := fillCount - 1;
-    undefine fillq[fillCount];
-    if recallCount > 0 then
-      turn := true;
-      if m != force & fillsAhead < 2 then fillsAhead := fillsAhead + 1; endif;
+  endif;
+
+  -- S0: pick the next operation
+  switch pick
+  case P_FILL:
+    m := pickEntry;
+    if !blocked & recallCount > 0 then
+      if fillsAhead < 2 then fillsAhead := fillsAhead + 1; endif;
     endif;
-    force := 0;
+    turn := true;
     miss[m].st := M_PIPE;
     next1.valid := true;
     next1.kind := K_FILL;
     next1.line := miss[m].line;
     next1.entry := m;
+    next1.second := pickSecond;
   case P_RECALL:
-    if fillCount > 0 then turn := false; endif;
+    turn := false;
     fillsAhead := 0;
     next1.valid := true;
     next1.kind := K_RECALL;
     next1.line := recalls[0];
+    next1.second := false;
     popRecall();
   case P_REPLAY:
-    t := oldestReplay();
-    reqs[t].st := R_PIPE;
-    undefine reqs[t].entry;
+    m := pickEntry;
+    t := pickTag;
+    reqs[t].st := R_LISTED_PIPE;
     next1.valid := true;
-    next1.kind := K_REQ;
+    if pickError then
+      next1.kind := K_ERROR;
+    else
+      next1.kind := K_REPLAY;
+    endif;
     next1.line := reqs[t].line;
     next1.req := t;
+    next1.entry := m;
+    next1.second := false;
+  case P_RETRY:
+    t := pickTag;
+    reqs[t].st := R_RETRY;
+    next1.valid := true;
+    next1.kind := K_RETRY;
+    next1.line := reqs[t].line;
+    next1.req := t;
+    next1.second := false;
   case P_NEW:
     if newLine != 0 then
       t := freeTag();
@@ -1013,13 +1263,13 @@ begin
       reqs[t].op := newOp;
       reqs[t].line := newLine;
       reqs[t].serial := issued;
-      reqs[t].failed := false;
       issued := issued + 1;
       if newOp != LOAD then stores := stores + 1; endif;
       next1.valid := true;
       next1.kind := K_REQ;
       next1.line := newLine;
       next1.req := t;
+      next1.second := false;
     endif;
   else
   endswitch;
@@ -1029,21 +1279,14 @@ begin
     next1.stale := false;
     if fillBypass & !FIX_TAG_BYPASS then
       next1.stale := true;
-      next1.way := fillWay;
+      next1.way := fillWayNow;
       next1.staleTag := oldTag;
     endif;
   endif;
 
-  -- Requests waiting for a miss entry or a reservation replay once both are free
-  if resourcesFree() then
-    for u: Tag do
-      if reqs[u].st = R_PARK then reqs[u].st := R_REPLAY; endif;
-    end;
-  endif;
-
-  s1 := next1;
+  s3 := s2;
   s2 := next2;
-  s3 := next3;
+  s1 := next1;
 end;
 end;
 
@@ -1156,7 +1399,7 @@ end;
 
 function quiet(): boolean;
 begin
-  return issued = BUDGET &
+  return issued = BUDGET & !held &
     (forall t: Tag do reqs[t].st = R_FREE end) &
     (forall m: MissIdx do miss[m].st = M_FREE end) &
     (forall e: WbIdx do wbs[e].st = W_FREE end) &
@@ -1164,6 +1407,22 @@ begin
     recallCount = 0 & grantCount = 0 & compCount = 0 & reqCount = 0 &
     upCount = 0 & answerCount = 0 &
     (forall x: Line do home[x] = H_IDLE & !pend[x].valid end);
+end;
+
+function reservationHolders(): 0..NM+2;
+var n: 0..NM+2;
+begin
+  n := 0;
+  for m: MissIdx do
+    if miss[m].st != M_FREE & miss[m].reserved then n := n + 1; endif;
+  end;
+  if s2.valid & (s2.action = A_FILL | s2.action = A_FILL_VICTIM) & s2.reservation then
+    n := n + 1;
+  endif;
+  if s3.valid & (s3.action = A_FILL | s3.action = A_FILL_VICTIM) & s3.reservation then
+    n := n + 1;
+  endif;
+  return n;
 end;
 
 invariant "a line held in the array is owned at the home"
@@ -1185,19 +1444,23 @@ invariant "a line has one miss entry at most"
     end
   end;
 
-invariant "a line is in the array or a miss entry, not both"
+-- An entry that replays holds an installed line by design
+invariant "a line is in the array or waits in a miss entry, not both"
   forall m: MissIdx do
     forall w: Way do
-      (inMissCam(m) & valid[w]) -> miss[m].line != tags[w]
+      (waitsForLine(m) & valid[w]) -> miss[m].line != tags[w]
     end
   end;
 
--- A fill that a bounced recall asked for is not counted
+-- A fill that a held recall asked for is not counted
 invariant "a recall waits behind one fill at most"
   fillsAhead <= 1;
 
 invariant "every reservation finds a free writeback entry"
   reserved <= freeWbCount();
+
+invariant "the reservation count matches its holders"
+  reserved = reservationHolders();
 
 -- Progress: once the requests run out everything must drain, or only this
 -- rule's stutter is left and the checker reports a deadlock
@@ -1212,36 +1475,59 @@ liveness "quiescence stays reachable"
   quiet();
 
 -- Reachability of the races the properties are meant for. A cover of a
--- feature that a configuration leaves out is met trivially. With two ways and
--- three requests no miss can meet a writeback of its own line, and with one
--- way and two lines no acknowledge can still wait when its fill op ends.
+-- feature that a configuration leaves out is met trivially. A recall meets
+-- an unsent writeback only while a read-own of a third line holds the credit,
+-- which needs two more lines than ways. With as many lines as miss entries
+-- and no error answers, or with two requests in flight, no request parks.
+-- With two requests in flight, or three and error answers, no miss waits for
+-- its reservation. With two ways and three requests no miss can meet a
+-- writeback of its own line, and with one way and two lines no acknowledge
+-- can still wait when its list empties.
 
-cover "a recall meets a filled miss entry"
-  s1.valid & s1.kind = K_RECALL & missCam(s1.line) != 0;
+cover "a recall waits for the fill of its line"
+  recallBlocked();
 
 cover "a recall takes an unsent writeback"
-  exists e: WbIdx do wbs[e].st = W_CANCEL end;
+  NL - NW < 2 | exists e: WbIdx do wbs[e].st = W_CANCEL end;
 
 cover "a recall crosses a sent writeback"
   exists e: WbIdx do wbs[e].st = W_RECALLED end;
 
 cover "a miss waits for a writeback of its line"
-  (NW = 2 & BUDGET < 4) | exists m: MissIdx do miss[m].st = M_WAIT & miss[m].wbheld end;
+  (NW = 2 & BUDGET < 4) | exists m: MissIdx do miss[m].st = M_MISS & miss[m].wbheld end;
 
-cover "a request waits for a miss entry"
-  exists t: Tag do reqs[t].st = R_PARK end;
+cover "a miss waits for its reservation"
+  (ERRORS & BUDGET < 4) | NQ < 3 | exists m: MissIdx do miss[m].st = M_MISS & !miss[m].reserved & freeWbCount() <= reserved end;
+
+cover "a request parks"
+  (NL = NM & !ERRORS) | NQ < 3 | exists t: Tag do reqs[t].st = R_PARK end;
+
+cover "a parked request retries"
+  (NL = NM & !ERRORS) | NQ < 3 | exists t: Tag do reqs[t].st = R_RETRY end;
 
 cover "a waiter replays"
-  exists t: Tag do reqs[t].st = R_REPLAY end;
+  s1.valid & s1.kind = K_REPLAY;
 
-cover "the data stage waits for a merge"
-  macroConflict();
+cover "a replay misses again"
+  s1.valid & s1.kind = K_REPLAY & miss[s1.entry].st = M_REPLAY & lineHit(s1.line, s1) = 0;
+
+cover "a fill completes two loads"
+  s3.valid & s3.second;
+
+cover "a response waits in the register"
+  held;
+
+cover "S1 waits for a victim"
+  victimConflict();
+
+cover "S1 waits for a merge"
+  macroHazard();
 
 cover "a request gets an error response"
   !ERRORS | s3.valid & s3.action = A_ERROR;
 
 cover "a filled entry waits for its acknowledge to leave"
-  NW = 1 | exists m: MissIdx do miss[m].st = M_ACK end;
+  NW = 1 | exists m: MissIdx do miss[m].st = M_DONE end;
 
 cover "a dirty victim leaves"
   exists e: WbIdx do wbs[e].st = W_DATA end;
