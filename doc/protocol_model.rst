@@ -89,48 +89,64 @@ example) is met trivially.
      - 13 s
      - expected error found
    * - ``cha_rc_protocol_victims``
-     - 1,531,809
-     - 84 s
-     - no error, 10 covers hit
+     - 1,063,041
+     - 197 s
+     - no error, 16 covers hit
    * - ``cha_rc_protocol_errors``
-     - 325,279
-     - 17 s
-     - no error, 10 covers hit
+     - 259,639
+     - 29 s
+     - no error, 16 covers hit
    * - ``cha_rc_protocol_ways``
-     - 1,392,700
-     - 66 s
-     - no error, 10 covers hit
-   * - ``cha_rc_protocol_no_victim_cam``
-     - 26,898
-     - 1 s
+     - 1,170,097
+     - 232 s
+     - no error, 16 covers hit
+   * - ``cha_rc_protocol_lines``
+     - 1,238,017
+     - 150 s
+     - no error, 16 covers hit
+   * - ``cha_rc_protocol_no_victim_wait``
+     - 35,553
+     - 2 s
      - expected error found
    * - ``cha_rc_protocol_no_tag_bypass``
-     - 2,363
+     - 2,441
      - 0 s
      - expected error found
    * - ``cha_rc_protocol_no_macro_stall``
-     - 8,994
+     - 10,324
      - 0 s
      - expected error found
-   * - ``cha_rc_protocol_no_replay_order``
-     - 5,723
+   * - ``cha_rc_protocol_no_replay_state``
+     - 6,215
      - 0 s
+     - expected error found
+   * - ``cha_rc_protocol_no_second_limit``
+     - 56,981
+     - 2 s
+     - expected error found
+   * - ``cha_rc_protocol_no_reserve_send``
+     - 568,393
+     - 21 s
+     - expected error found
+   * - ``cha_rc_protocol_no_recall_block``
+     - 130,518
+     - 7 s
      - expected error found
    * - ``cha_rc_protocol_no_unsent_answer``
-     - 186,137
-     - 4 s
+     - 275,845
+     - 33 s
      - expected error found
    * - ``cha_rc_protocol_no_free_same_cycle``
-     - 32,392
-     - 1 s
+     - 7,382
+     - 0 s
      - expected error found
    * - ``cha_rc_protocol_no_ack_hold``
-     - 148,703
-     - 5 s
+     - 133,067
+     - 8 s
      - expected error found
    * - ``cha_rc_protocol_no_turns``
-     - 31,268
-     - 1 s
+     - 404,407
+     - 18 s
      - expected error found
 
 The figures above were measured by ``make model`` (rumur v2025.02.02, eight
@@ -143,12 +159,16 @@ why that configuration leaves the silent drop out. A run that stops at an error 
 a state count that varies from run to run, because the checker threads race
 to the first error.
 
-The ``cha_rc_protocol`` rows come from a later ``make model`` of all 22
-runs, on the same machine while other jobs kept it at a load average of 30
-to 60. That run took 25 minutes in all, and each region cache check took
-less than a minute and a half. With two stores in its budget, the region
-cache's ``victims`` check took 562 s on four checker threads under the same
-load, which is why every region cache configuration allows one store.
+The ``cha_rc_protocol`` rows come from the region cache's 15 runs alone
+(``RUNS`` set to their names, four checker threads), after the model was
+brought in line with the cache RTL. They ran on the same machine while other
+jobs kept it at a load average of 60 to 70, and the longest check took
+under four minutes. A full ``make model`` started at the same time had
+not reached the region cache runs when these figures were taken. With two stores in its budget, the earlier model's ``victims`` check
+took 562 s on four checker threads, which is why every region cache
+configuration allows one store. The ``lines`` configuration with three
+requests in flight was stopped after about two and a half minutes with most
+of its liveness check still to do, which is why it allows two.
 
 Message-level model
 -------------------
@@ -592,12 +612,13 @@ Region cache model
 The region cache's side of the two-state protocol is checked by one Murphi
 model (``model/cha_rc_protocol.m``) that joins the cache pipeline, the miss
 table and the writeback table, clocked one cycle per rule, to a home that
-acts at any time between cycles. The model was written before the cache RTL,
-from the region cache plan and the home's rules in the interface
-specification (Region requests, Snoops and recalls, Region credits, Data
-beats, Order on one line, Snoop order and Checks at the port). Where it had
-to settle something that the plan leaves open, the rule is listed under
-Region cache decisions below, and the cache specification must state it.
+acts at any time between cycles. It was first written from the region cache
+plan and the home's rules in the interface specification (Region requests,
+Snoops and recalls, Region credits, Data beats, Order on one line, Snoop
+order and Checks at the port), and it now follows the cache RTL where the
+RTL chose a different shape (see Region Cache Microarchitecture, sections
+Pipeline, Miss table, Writeback table and Home ports). Where the model had to
+settle something, the rule is listed under Region cache decisions below.
 
 Contents
 ~~~~~~~~
@@ -608,7 +629,9 @@ sets the ways and lines of the set. With two ways and two lines no fill ever
 displaces a line, so the smallest size at which a recall meets a fill, a
 writeback and a store has one way and two lines (``victims``). The ``ways``
 configuration has two ways and three lines, so that the choice of an invalid
-way and the pseudo-LRU are used.
+way and the pseudo-LRU are used. A recall meets a writeback that is not yet
+sent only while a read-own of a third line holds the credit, which needs
+three lines and one way (``lines``).
 
 .. list-table:: Pipeline stages in the model
    :header-rows: 1
@@ -617,26 +640,27 @@ way and the pseudo-LRU are used.
    * - Stage
      - Work in the model
    * - S0
-     - Pick one operation from the registered state: a fill that a recall
-       asked for, then fills and recalls taking turns, then the oldest
-       request that waits to replay, then a new accelerator request. Read
-       the tags.
+     - Pick one operation from the registered state: fills and recalls
+       taking turns, then the replay or error op of the lowest entry that
+       has one, then the retry of the oldest parked request, then a new
+       accelerator request. A recall whose line has a filled entry is not
+       taken, and that entry's fill is picked instead. Read the tags.
    * - S1
      - Compare the tags (with a fill's tag write of the cycle before
-       forwarded), the valid and dirty flops, the miss CAM, the writeback
-       CAM and the lines of requests waiting to replay. Decide, and update
-       line state and pseudo-LRU at the end of the cycle. A miss allocates
-       a miss entry and reserves a writeback entry. A fill installs the
-       line, claims the reserved writeback entry for a valid victim and
-       completes its oldest request.
+       forwarded), the valid and dirty flops, the miss CAM, the parked
+       lines and the writeback CAM. Decide, and update line state and
+       pseudo-LRU at the end of the cycle, or wait (see Region cache
+       decisions). A miss allocates a miss entry. A fill installs the line
+       and completes its oldest waiter, and the next one too when S0 allowed
+       it.
    * - S2
      - Read or write the data macro: loads, full-line stores, fills without
-       a victim, victim reads and recall reads. The stage, S1 and S0 wait a
-       cycle while the operation in S3 writes the same macro.
+       a victim, victim reads and recall reads.
    * - S3
      - Partial-store merge writes and fill writes after a victim read,
-       accelerator responses, recall answers into the answer buffer, victim
-       data into its writeback entry.
+       accelerator responses through the one-entry response register,
+       recall answers into the answer buffer, and the victim into a free
+       writeback entry with its data.
 
 Each channel between the cache and the home is a FIFO of depth two (the
 request channel holds as many requests as there are credits), so the order
@@ -645,7 +669,9 @@ beats of a grant travel as one message, and the cache takes each inbound
 message in the cycle it reaches the head of its channel. The cache sends at
 most one request and one outbound message (recall answer, acknowledge or
 writeback data, in that priority) per cycle, and a request only with a
-credit. Requests alternate between the miss and writeback tables.
+credit. Requests alternate between the miss and writeback tables. Each miss
+entry takes one writeback reservation, one entry a cycle, and a read-own
+leaves only once its entry holds one.
 
 The home serializes each line. It grants a read-own with memory's data and
 waits for the acknowledge, answers a writeback of a line the cache owns with
@@ -668,8 +694,10 @@ responded.
    * - Property
      - Check
    * - one owner
-     - A valid line in the array is owned in the home's view, is in one way
-       only, and has no miss entry. A line has at most one miss entry.
+     - A valid line in the array is owned in the home's view and is in one
+       way only. A line has at most one entry in the miss CAM, and an entry
+       that still waits for its line (before its fill op's S1) never has
+       its line valid in the array.
    * - data
      - A load returns the shadow's version. A grant, a recall answer
        without data and an evict of an owned line find memory equal to the
@@ -677,22 +705,25 @@ responded.
    * - order and one response
      - A response goes only to a request in the pipeline, which then ends,
        and never while an older request to its line is still in the cache.
-       A request joins a miss entry only behind every waiter there.
+       A request joins a miss entry only behind every waiter there. A fill
+       completes a second waiter only when it is a load, and the response
+       register never has to hold two responses.
    * - recall answers
      - The home takes an answer only for its one open recall of the line,
        so a second or unasked answer is an error. The cache never meets a
-       recall of a line whose miss entry has not received its grant.
+       recall of a line whose miss entry has not installed it.
    * - requests
      - No read-own for a line valid in the array or held by a writeback
        entry, no second read-own for a line at the home, no request beyond
        the home's FIFO (no request without a credit), and no data request
        or completion for a writeback entry that is not waiting for one.
    * - reservations
-     - The reserved writeback entries never exceed the free ones, and every
-       victim finds its reserved entry.
+     - The reservation count equals the miss entries and fill ops that hold
+       one, never exceeds the free writeback entries, and every victim
+       finds its reserved entry.
    * - turns
      - Between two recall picks, at most one fill is picked while a recall
-       waits, not counting the fill that a recall asked for.
+       waits, not counting the fill of the recall's own line.
    * - progress
      - A budget of accelerator requests is issued. From every state, a state
        in which every request has had its response and every table,
@@ -700,16 +731,15 @@ responded.
        liveness property). A state with no way forward but a stutter of the
        clock is reported as a deadlock.
 
-Covers show that each configuration reaches a recall meeting a filled miss
-entry, a recall taking an unsent writeback, a recall crossing a sent
-writeback, a miss waiting for a writeback of its line, a request waiting for
-a miss entry, a replay, a stall of the data stage, a filled entry waiting
-for its acknowledge to leave, a dirty victim leaving and, in ``errors``, an
-error response. With two ways and three requests no miss can meet a
-writeback of its own line, so that cover is met trivially in ``ways``. With
-one way and two lines no acknowledge is still waiting when its fill op
-ends, so that cover is met trivially in ``victims`` and ``errors``, and the
-rule it is about is shown by ``ways`` and ``no_ack_hold`` only.
+Covers show that the configurations reach a recall held for the fill of its
+line, a recall taking an unsent writeback, a recall crossing a sent
+writeback, a miss waiting for a writeback of its line, a miss waiting for
+its reservation, a parked request and its retry, a replay, a replay that
+misses again, a fill that completes two loads, a response waiting in the
+register, S1 waiting for a victim and for a merge, a filled entry waiting
+for its acknowledge, a dirty victim leaving and, in ``errors``, an error
+response. A cover that a configuration cannot reach is met trivially there,
+and the model's comment above the covers gives the reason for each.
 
 .. list-table:: Region cache configurations
    :header-rows: 1
@@ -725,6 +755,9 @@ rule it is about is shown by ``ways`` and ``no_ack_hold`` only.
        read-own with an error answer.
    * - ``ways``
      - Two ways, three lines, three requests, no error answers.
+   * - ``lines``
+     - One way, three lines, three requests with at most two in flight, no
+       error answers.
 
 What the region cache model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -734,85 +767,111 @@ What the region cache model leaves out
   so the rules for dropping entries, invalidating a home's quarter and
   cancelling in-flight operations are not checked.
 - The fabric clock crossing, the response buffer and fabric reset. A
-  response leaves the pipeline in S3 and is checked there.
+  response leaves the response register and is checked there.
 - Beats and byte enables. A line is one beat, so every access to a way uses
-  the same macro and the stall is taken for any two accesses to one way.
-  Full and partial stores differ only in where they write the macro.
-  Poison is not modelled.
+  the same macro and the S1 stall is taken for any two accesses to one
+  way. Full and partial stores differ only in where they write the macro,
+  and a store without enabled bytes is not modelled. Poison is not
+  modelled.
+- The home port's registers. A request leaves in the cycle its table
+  decides it instead of one cycle later, completions reach the writeback
+  table in the cycle they reach the head of their channel instead of one
+  cycle later, and a line's writeback data leaves as one message. The home
+  already acts between any two cycles and the order between channels is
+  free, so these delays add no order of events that the model lacks, but
+  they are not checked cycle by cycle.
+- The writeback table's closing state. An entry frees in the cycle it
+  finishes, not one a cycle round-robin afterwards, so a burst of frees and
+  its delay to the miss table are not checked.
+- The recall ring of the home port. Recalls wait in a FIFO as deep as the
+  lines, and the gate that offers a recall only while the answer buffer
+  has room is left out. The model's answer buffer holds two answers and
+  reports an overflow as an error, which no configuration reached.
 - Credit counts above one, channel depths above two, and the timing of the
-  home. One run by hand with two credits and three requests
-  (``CREDITS=2 BUDGET=3``) found no error, but it is not part of ``make
-  model``, and it did not reach a request waiting for a miss entry. The home acts between any two cycles, so latency targets, the
-  recall answer bound and the home's 16-cycle acknowledge assumption are
-  not checked. Of the starvation bounds only the turns of fills and
-  recalls are checked. Sending the acknowledge after the fill op changes
-  only latency here and is not caught.
+  home. One run by hand of the earlier model with two credits and three
+  requests (``CREDITS=2 BUDGET=3``) found no error, but it is not part of
+  ``make model`` and was not repeated. The home acts between any two
+  cycles, so latency targets, the recall answer bound and the home's
+  16-cycle acknowledge assumption are not checked. Of the starvation
+  bounds only the turns of fills and recalls are checked.
 - The home's own limits. The home always has a tracker for a request, so
   a deadlock that needs a home at its request limit (the reason for the
   writeback reservation) cannot occur in the model.
-- The gate that offers a recall to the pipeline only while the answer
-  buffer has room. The model's answer buffer holds two answers and reports
-  an overflow as an error, which no configuration reached.
-- Miss timeouts and the error log.
+- Miss timeouts, the error log and the unexpected-recall record.
 
 Region cache decisions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The model runs the rules below. Each is binding for the cache RTL and its
-reference model, and the cache specification must state it.
+The model runs the rules below, which are those of the cache RTL. Each is
+binding for the cache and its reference model, and the cache specification
+must state it.
 
-- A fill's victim enters the writeback CAM at the end of the fill op's S1,
-  in the cycle in which the line leaves the valid flops. Its data is
-  written into the entry in S3. The entry sends no request before its data
-  is in. A recall that finds such an entry reads the entry's data in its own
-  S3, which always comes after the fill op's S3.
-- A recall that finds its line in a writeback entry is answered by that
-  entry (the architecture's table), even when a miss entry for the line is
-  waiting. Such a miss entry has not sent its read-own, because the
-  writeback entry holds the line. A recall that finds a miss entry without
-  a grant, and no writeback entry, is an error.
-- A recall that finds in the miss CAM an entry whose grant is in (waiting
-  for its fill op, or with its fill op in S0) leaves the pipeline without
-  effect and goes back to the head of the recall queue. That entry's fill is
-  the next pick unless it has been picked already, and the recall has the
-  next turn after it, so it meets the installed line.
-- S0 picks from registered state. A new request can therefore be picked in
-  the cycle in which a fill op in S1 turns its other waiters into replays.
-  In S1, a request that finds no miss entry for its line but an older
-  request to the line waiting to replay, or waiting for a miss entry or a
-  reservation, does not look up. It waits behind that request, so replays
-  go in acceptance order ahead of newer requests to the line.
-- Requests that wait to replay are picked oldest first. A request that finds
-  no free miss entry or no writeback entry to reserve waits until both are
-  available. The condition is a level, checked every cycle, and every such
-  request then replays in order.
-- A writeback entry that frees in the cycle in which a new miss entry looks
-  up the writeback CAM also releases that miss entry, which otherwise
-  would wait for a free that has already happened.
-- A miss entry frees only when its fill op has finished and its
-  ``RSP_ACK`` has left. The acknowledge waits for neither the fill op nor
-  the pipeline, and the fill op does not wait for the acknowledge. A
-  recall answer ahead of the acknowledge on the home port can delay it past
-  the fill op.
+- A fill's victim goes into a free writeback entry, with its data, in the
+  fill op's S3 and is in the writeback CAM from the next cycle. A request,
+  replay, retry or recall whose line is the victim of a fill in S2 or S3
+  waits in S1, for two cycles at most, and S0 picks nothing meanwhile.
+- A miss entry is allocated without a writeback reservation. Entries take
+  reservations one a cycle, lowest entry first, in the allocation cycle or
+  later, while the free writeback entries outnumber the reservations. A
+  read-own leaves only once its entry holds a reservation and no writeback
+  entry holds its line. The fill's victim takes the reservation in S3, or
+  the fill gives it back there when its way was invalid.
+- A fill completes its oldest waiter, and the next one too when that one is
+  a load. A store among them is merged onto the fill data, and the line is
+  dirty from the fill op's S1. The second response leaves in the cycle
+  after the first through a one-entry register, which also holds each
+  later response until a cycle in which S3 makes none. S0 lets a fill take
+  a second load only while that register is empty and no other such fill
+  is in S1 to S3.
+- After its fill op, an entry with waiters left stays in the miss CAM in a
+  replay state, so a newer request to the line joins its list. S0 picks
+  the waiters in list order. A replay that hits completes, and the entry
+  leaves the CAM when its list is empty. A replay that misses again (the
+  line was recalled or displaced) turns its own entry back into a miss,
+  with itself at the head and the rest of the list behind it. A replay
+  that reaches S1 after its entry has missed again stays in the list.
+- An entry ends as an error entry when its grant is an error answer. It
+  leaves the CAM, gives its reservation back and sends no acknowledge.
+  Every waiter, the oldest included, gets its error response through its
+  own error op in list order, and the entry frees when its list is empty.
+- A new request that misses when no miss entry is free, or while other
+  requests are parked, parks, and so does a new request whose line matches
+  a parked request. The oldest parked request is retried, one at a time,
+  when an entry is free, ahead of new requests and behind replays. A retry
+  does as a new request without the parking rules, and stays at the head
+  of the parked list when no entry is free.
+- A recall whose line has an entry with both beats in and no fill picked
+  is not taken at S0, and that entry's fill is picked in the same cycle.
+  The recall then meets the installed line. Otherwise fills and recalls
+  take turns when both wait.
+- A recall that hits the array invalidates the line. Otherwise a recall
+  that finds its line in a writeback entry is answered by that entry (the
+  architecture's table). A recall that finds its line only in a miss entry
+  is an error in the model.
+- A writeback entry that frees in the cycle in which a miss entry looks up
+  the writeback CAM (at its allocation or when it misses again) also
+  releases that entry, which otherwise would wait for a free that has
+  already happened.
+- A miss entry frees only when its list is empty and its ``RSP_ACK`` has
+  left. The acknowledge waits for neither the fill op nor the pipeline,
+  and an entry that misses again sends no read-own before it has left.
 - A writeback or evict sent in the cycle in which a recall finds its entry
   counts as sent. The recall is answered from the entry, and the entry then
   waits for the stale ``RSP_COMP``.
-- An operation in S2 that reads or writes a way's macro (load, full store,
-  partial-store read, fill without a victim, victim read, recall read)
-  waits while the operation in S3 writes that macro (partial-store merge,
-  fill after a victim read). S1 and S0 wait with it and S0 picks nothing in
-  that cycle. S3 goes on.
+- An operation waits in S1 when it would use in S2 the macro of a way that
+  the operation in S2 writes in S3 (partial-store merge, fill after a
+  victim read). S0 waits with it.
 - The operation one behind a fill compares against the fill's new tag. Line
   state and pseudo-LRU are flops read in S1 and written at its end, so the
   operation behind sees them without a bypass.
-- A fill completes its oldest waiter in the fill op. A store there is
-  merged onto the fill data, and the line is dirty from the fill op's S1.
-- An error answer goes through the pipeline as a fill op that installs
-  nothing, releases the reservation and sends no acknowledge. It answers
-  the oldest waiter with an error response. Every other waiter replays in
-  order and gets its error response on its replay, without a lookup.
 - Outbound on a home port, recall answers go first, then acknowledges, then
   writeback data.
+
+The rule that parks a new request behind a parked request of its line has
+no run of its own. At the model's size it is never the only guard, because
+the request would park anyway, as the other requests are parked, and its
+line can be neither in the array nor in a miss entry while a request of the
+line is parked.
 
 Region cache findings
 ~~~~~~~~~~~~~~~~~~~~~
@@ -822,7 +881,8 @@ counterexample listed. ``make model`` repeats these runs and passes only if
 each still fails with the same error. The runs that end in a safety error
 use one checker thread, so that they report their shortest counterexample
 every time. The two that end in a deadlock have no other error to find and
-use every thread.
+use every thread. With the rules of Region cache decisions in, no
+configuration found an error.
 
 .. list-table:: Region cache findings
    :header-rows: 1
@@ -831,21 +891,20 @@ use every thread.
    * - Run
      - Counterexample
      - Test case
-   * - ``no_victim_cam``
-     - The plan put the victim into its writeback entry in S3. Loads of A
-       and B miss and fill. B's fill op makes A (clean) its victim, and a
-       load of A one cycle behind it finds A neither in the valid flops nor
-       in the writeback CAM. It allocates a miss entry that does not wait
-       for the evict and sends ``OP_READ_OWN`` for A while A's evict is
-       still in the cache. A recall of A in the same slot would find the
-       line nowhere and lose dirty data.
-     - ``model_rc_victim_enters_cam``
+   * - ``no_victim_wait``
+     - Without the S1 wait for a victim. Loads of A and B miss, and a second
+       load of A joins A's entry in the cycle its fill is picked, too late
+       for the fill to complete it, so the entry replays. B's fill displaces A while the home recalls A. The recall
+       reaches S1 while B's fill op is in S2, and finds A neither in the
+       array nor in the writeback table but in A's replaying entry. The
+       cache answers it as not held, which for a dirty A loses the store.
+     - ``model_rc_victim_wait``
    * - ``no_tag_bypass``
      - A load of A misses and is granted. A second load of A is picked in
        the cycle in which A's fill op is in S1, so it compares the tags
-       read before the fill's write. It misses, finds no miss entry (the
-       fill op has taken A's out of the CAM) and allocates a second one for
-       a line that is in the array.
+       read before the fill's write. It misses, finds no miss entry (A's
+       entry has no waiter left and has left the CAM) and allocates a
+       second one for a line that is in the array.
      - ``model_rc_fill_tag_bypass``
    * - ``no_macro_stall``
      - A is installed by a fill. A partial store to A follows the fill op,
@@ -853,31 +912,46 @@ use every thread.
        in the cycle in which the store's merge is written in S3, and
        returns the data from before the store.
      - ``model_rc_merge_then_load``
-   * - ``no_replay_order``
-     - Two loads of A wait on one miss entry. A third load of A is picked
-       in the cycle in which the fill op, in S1, turns the second load into
-       a replay. The third load hits in S1 one cycle before the second
-       replays, so the two complete out of acceptance order.
+   * - ``no_replay_state``
+     - The entry leaves the CAM at its fill op. Three loads of A wait on
+       one entry, and the fill completes the first two. A fourth load of A
+       hits before the third has replayed, so the two complete out of
+       acceptance order.
      - ``model_rc_replay_ahead_of_new``
+   * - ``no_second_limit``
+     - Run with four requests in flight. Loads of A, B, A and B miss, the
+       grants arrive together, and the two fill ops are picked back to
+       back, each with a second load. The second fill's two responses meet
+       the first fill's second response in the register.
+     - ``model_rc_two_fills_two_loads``
+   * - ``no_reserve_send``
+     - A read-own leaves before its entry holds a reservation, while a
+       victim occupies one writeback entry and another miss has reserved
+       the other. Its fill displaces a line and finds no reserved entry.
+     - ``model_rc_reservation_wait``
+   * - ``no_recall_block``
+     - A recall of A is taken while A's entry has its grant and no fill
+       picked. It finds A only in the miss entry and is answered as not
+       held, and the fill then installs a line that the home no longer
+       counts as the cache's.
+     - ``model_rc_recall_meets_fill``
    * - ``no_unsent_answer``
-     - A store to A and a load of B miss. B's fill op makes the dirty A its
-       victim while the home recalls A. The recall finds A's writeback not
-       yet sent and answers ``RSP_SNP_ACK``, so the home takes stale memory
-       and the store is lost.
+     - In ``lines``. With A valid, loads of B and C miss, and B's fill
+       displaces the dirty A while C's read-own holds the credit. The home
+       recalls A, which finds A's writeback not yet sent and answers
+       ``RSP_SNP_ACK``, so the home takes stale memory and the store is
+       lost.
      - ``model_rc_recall_unsent_writeback``
    * - ``no_free_same_cycle``
-     - A's clean victim entry is cancelled by a recall, and the entry frees
-       in the cycle in which a new load of A looks up the writeback CAM.
-       The load's miss entry records the line as held, ignores the free
-       and never sends its read-own.
+     - A's clean victim is sent as an evict, and its ``RSP_COMP`` frees the
+       entry in the cycle in which a new load of A allocates a miss entry
+       and looks up the writeback CAM. The miss entry records the line as
+       held, ignores the free and never sends its read-own.
      - ``model_rc_free_in_allocation_cycle``
    * - ``no_ack_hold``
-     - Found in the ``ways`` configuration with the plan's rules. A store
-       to A and a load of B fill both ways, and a load of C misses. The
-       home recalls A and B, and the two recall answers hold the outbound
-       port when C's grant arrives. C's fill op finishes before C's
-       acknowledge leaves, the entry is freed with the acknowledge still
-       owed, and the home waits for it for ever.
+     - In ``ways``. An entry's list empties before its acknowledge has
+       left, the entry is freed with the acknowledge still owed, and the
+       home waits for it for ever.
      - ``model_rc_ack_behind_recall_answers``
    * - ``no_turns``
      - Fills always go before recalls. Loads of A and B miss, and both
@@ -885,7 +959,7 @@ use every thread.
        acknowledge arrives, and both fill ops are picked before the recall.
        The model checks the turns as a bound on fills, not as a latency.
      - ``model_rc_recall_between_fills``
-   * - ``victims``, ``errors``, ``ways``
+   * - ``victims``, ``errors``, ``ways``, ``lines``
      - No error with the decisions above.
      -
 
@@ -907,15 +981,15 @@ ends with every request answered and every table empty.
 
    * - Case
      - Stimulus and expected outcome
-   * - ``model_rc_victim_enters_cam``
+   * - ``model_rc_victim_wait``
      - From an empty cache, load A and load B and wait for both responses.
-       Load C, which displaces A (clean, least recently used). Send a load
-       of A 0 to 8 cycles after C's second grant beat. The cache sends
-       ``OP_EVICT`` for A and no ``OP_READ_OWN`` for A before the evict's
-       ``RSP_COMP``, then exactly one, and the load returns memory's data.
-       Repeat with a store to A before C, and with a recall of A in place
-       of the load: the answer is ``RSP_SNP_ACK`` for the clean line and
-       ``RSP_SNP_ACK_DATA`` with the stored bytes for the dirty one.
+       Store to A, then load C, which displaces the dirty A. Send a recall
+       of A 0 to 8 cycles after C's second grant beat, and in a second run
+       a load of A in place of the recall. The recall is answered
+       ``RSP_SNP_ACK_DATA`` with the stored bytes at every delay. The load
+       sends no ``OP_READ_OWN`` for A before the writeback's answer, then
+       exactly one, and returns the stored bytes. Repeat with A clean
+       (``RSP_SNP_ACK``, ``OP_EVICT``).
    * - ``model_rc_fill_tag_bypass``
      - From an empty cache, load A. Send a second load of A 0 to 6 cycles
        after the grant's second beat. Exactly one ``OP_READ_OWN`` for A is
@@ -927,18 +1001,33 @@ ends with every request answered and every table empty.
        merged line) and with a load of C that displaces A in place of the
        load (writeback data with the merged line).
    * - ``model_rc_replay_ahead_of_new``
-     - From an empty cache, send two loads of A before the grant. Send a
-       third request to A, a load and then in a second run a store, 0 to 6
-       cycles after the grant's second beat. The responses come in
-       acceptance order, and the second load does not see the store.
+     - From an empty cache, send three loads of A before the grant. Send a
+       fourth request to A, a load and then in a second run a store, 0 to 6
+       cycles after the grant's second beat. The fill completes the first
+       two loads, the responses come in acceptance order, and the third
+       load does not see the store.
+   * - ``model_rc_two_fills_two_loads``
+     - From an empty cache, load A, B, A and B (same beat) before either
+       grant, and let the home send both grants back to back. All four
+       loads return memory's data, the responses of each line in order, and
+       no response is lost or repeated. Repeat with hits to C sent 0 to 4
+       cycles after the second grant, so that S3 makes a response in every
+       cycle.
+   * - ``model_rc_reservation_wait``
+     - At the formal size (two writeback entries), stop the home's credit
+       pulses and fill both ways of the set, so that one victim waits
+       unsent in the writeback table. Load two new lines of the set. The
+       second miss entry sends no ``OP_READ_OWN`` until a writeback entry
+       frees, and once the credits resume every fill finds room for its
+       victim and every load completes.
    * - ``model_rc_recall_unsent_writeback``
      - Store to A from an empty cache. Stop the home's credit pulses and
        load C, which displaces the dirty A, so A's writeback cannot be
        sent. Recall A. The answer is ``RSP_SNP_ACK_DATA`` with the stored
        bytes, and no ``OP_WRITEBACK`` for A is ever sent. Repeat with a
        clean A (``RSP_SNP_ACK``, no ``OP_EVICT``), and with the credit
-       pulses running and the recall sent 0 to 6 cycles after C's second
-       grant beat.
+       pulses running, a read-own of B waiting for its credit, and the
+       recall sent 0 to 6 cycles after C's second grant beat.
    * - ``model_rc_free_in_allocation_cycle``
      - With A owned clean and the credit pulses stopped, load C so that A
        becomes an evict entry that cannot be sent. Recall A, and send a
@@ -962,8 +1051,9 @@ ends with every request answered and every table empty.
    * - ``model_rc_recall_meets_fill``
      - From an empty cache, load B and store to A. Grant B and A, and
        recall A 0 to 6 cycles after A's ``RSP_ACK``, so that the recall
-       can reach S1 before A's fill op. The store completes first and the
-       recall is answered ``RSP_SNP_ACK_DATA`` with the stored bytes.
+       can arrive before A's fill op is picked. The store completes first,
+       the recall is answered ``RSP_SNP_ACK_DATA`` with the stored bytes,
+       and no ``RC_ERR_UNEXP_RECALL`` is logged.
    * - ``model_rc_recall_writeback_with_miss``
      - Store to A, then load C, which displaces the dirty A, with the
        credit pulses stopped. Load A, which must wait for A's writeback
@@ -971,12 +1061,26 @@ ends with every request answered and every table empty.
        writeback entry, and then the cache sends ``OP_READ_OWN`` for A and
        the load returns the stored bytes. Repeat with the writeback sent
        before the recall (stale ``RSP_COMP`` after the answer).
+   * - ``model_rc_replay_misses_again``
+     - From an empty cache, send a store and two loads of A before the
+       grant, so the second load waits to replay. Recall A 0 to 6 cycles
+       after A's ``RSP_ACK``. The recall is answered with the stored bytes,
+       the waiting load sends exactly one new ``OP_READ_OWN`` for A, after
+       A's ``RSP_ACK``, from the same miss entry, and returns the stored
+       bytes. Repeat with a load of C that displaces A in place of the
+       recall.
+   * - ``model_rc_parked_retry``
+     - From an empty cache, load A and load B and hold both grants, so both
+       miss entries are busy. Load C, then load C again and load A. Both
+       loads of C park, and the load of A joins A's entry. Release the
+       grants. The loads of C are retried in order as entries free, exactly
+       one ``OP_READ_OWN`` for C is sent, and every response comes in
+       acceptance order per line.
    * - ``model_rc_error_answer_waiters``
      - Send a load, a store and a load of A, a line the home answers with an
        error answer. Each request gets an error response, in order, no
        ``RSP_ACK`` is sent and no line is installed. A later load of A
        sends a new ``OP_READ_OWN``.
 
-The last three cases cover rules that the plan left open and that the model
-settled (see Region cache decisions) rather than counterexamples that it
-found.
+The last four cases cover rules that the model settled (see Region cache
+decisions) rather than counterexamples that it found.
