@@ -90,23 +90,23 @@ example) is met trivially.
      - expected error found
    * - ``cha_rc_protocol_victims``
      - 1,063,041
-     - 197 s
+     - 78 s
      - no error, 16 covers hit
    * - ``cha_rc_protocol_errors``
      - 259,639
-     - 29 s
+     - 14 s
      - no error, 16 covers hit
    * - ``cha_rc_protocol_ways``
      - 1,170,097
-     - 232 s
+     - 57 s
      - no error, 16 covers hit
    * - ``cha_rc_protocol_lines``
      - 1,238,017
-     - 150 s
+     - 82 s
      - no error, 16 covers hit
    * - ``cha_rc_protocol_no_victim_wait``
      - 35,553
-     - 2 s
+     - 1 s
      - expected error found
    * - ``cha_rc_protocol_no_tag_bypass``
      - 2,441
@@ -122,31 +122,31 @@ example) is met trivially.
      - expected error found
    * - ``cha_rc_protocol_no_second_limit``
      - 56,981
-     - 2 s
+     - 1 s
      - expected error found
    * - ``cha_rc_protocol_no_reserve_send``
      - 568,393
-     - 21 s
+     - 16 s
      - expected error found
    * - ``cha_rc_protocol_no_recall_block``
      - 130,518
-     - 7 s
+     - 3 s
      - expected error found
    * - ``cha_rc_protocol_no_unsent_answer``
      - 275,845
-     - 33 s
+     - 10 s
      - expected error found
    * - ``cha_rc_protocol_no_free_same_cycle``
-     - 7,382
+     - 39,372
      - 0 s
      - expected error found
    * - ``cha_rc_protocol_no_ack_hold``
-     - 133,067
-     - 8 s
+     - 75,638
+     - 1 s
      - expected error found
    * - ``cha_rc_protocol_no_turns``
      - 404,407
-     - 18 s
+     - 15 s
      - expected error found
 
 The figures above were measured by ``make model`` (rumur v2025.02.02, eight
@@ -159,16 +159,17 @@ why that configuration leaves the silent drop out. A run that stops at an error 
 a state count that varies from run to run, because the checker threads race
 to the first error.
 
-The ``cha_rc_protocol`` rows come from the region cache's 15 runs alone
-(``RUNS`` set to their names, four checker threads), after the model was
-brought in line with the cache RTL. They ran on the same machine while other
-jobs kept it at a load average of 60 to 70, and the longest check took
-under four minutes. A full ``make model`` started at the same time had
-not reached the region cache runs when these figures were taken. With two stores in its budget, the earlier model's ``victims`` check
-took 562 s on four checker threads, which is why every region cache
-configuration allows one store. The ``lines`` configuration with three
-requests in flight was stopped after about two and a half minutes with most
-of its liveness check still to do, which is why it allows two.
+The ``cha_rc_protocol`` rows come from a later ``make model`` of all 26
+runs, after the region cache model was brought in line with the cache RTL,
+on the same machine while other jobs kept it at a load average of 35 to 70.
+That run took 36 minutes in all, and each region cache check took under two
+minutes. The same region cache runs started alone with four checker threads
+at the peak of that load took up to 232 s (``ways``). With two stores in its
+budget, the earlier model's ``victims`` check took 562 s on four checker
+threads, which is why every region cache configuration allows one store.
+The ``lines`` configuration with three requests in flight was stopped after
+about two and a half minutes with most of its liveness check still to do,
+which is why it allows two.
 
 Message-level model
 -------------------
