@@ -230,7 +230,7 @@ formal-deep: filelists
 
 # Deliberate test bugs: the home's table, then the region cache's rows of the units whose own tests
 # pass. An empty RC_MUTANT_UNITS runs every row of the region cache's table.
-RC_MUTANT_UNITS ?= cha_rc_cdc cha_rc_pipe cha_rc_arrays cha_rc_miss cha_rc_wb cha_rc_regs
+RC_MUTANT_UNITS ?= cha_rc_cdc cha_rc_pipe cha_rc_arrays cha_rc_miss cha_rc_wb cha_rc_home cha_rc_regs
 
 mutants: filelists
 	@status=0; \
