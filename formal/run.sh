@@ -1,5 +1,5 @@
 #!/bin/bash
-# Proof runner: run.sh [WORK_DIR] [ci|deep]
+# Proof runner: run.sh [WORK_DIR] [ci|deep], FORMAL_ONLY=REGEX for some proofs by name
 set -u
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -9,8 +9,8 @@ rtl_dir=${RTL_DIR:-$repo/rtl}
 jobs=${FORMAL_JOBS:-$(nproc)}
 
 case "$set_name" in
-  ci) proof_dir=$repo/formal ;;
-  deep) proof_dir=$repo/formal/deep ;;
+  ci) proof_dirs="$repo/formal $repo/formal/rc" ;;
+  deep) proof_dirs="$repo/formal/deep" ;;
   *)
     echo "formal: unknown proof set $set_name"
     exit 1
@@ -29,12 +29,19 @@ mkdir -p "$work"
   echo "$repo/dv/sva/cha_invariant_checker.sv"
 } > "$work/cha_formal.f"
 
+# Build the region cache's file list: its product list and its environment
+{
+  sed "s#^rtl/#$rtl_dir/#" "$repo/rtl/cha_rc_top.f"
+  echo "$repo/formal/rc/cha_rc_formal_top.sv"
+} > "$work/cha_rc_formal.f"
+
 # Run one proof in the work folder, so nothing is written into formal/. Only a pass counts:
 # a failed, undecided, timed-out or crashed proof fails the run. Each proof sets its own time
 # limit in its options, and the hard limit here ends a proof that overruns it.
 run_proof() {
-  local name=$1 start code result limit
-  cp "$proof_dir/$name.sby" "$work/$name.sby"
+  local path=$1 name start code result limit
+  name=$(basename "$path" .sby)
+  cp "$path" "$work/$name.sby"
   cp "$repo/formal/preset.ys" "$work/preset.ys"
   limit=$(sed -n 's/^timeout \([0-9]*\)/\1/p' "$work/$name.sby")
   echo "formal: $name running, limit ${limit:-none} s"
@@ -52,24 +59,34 @@ run_proof() {
   fi
 }
 export -f run_proof
-export proof_dir work repo
+export work repo
 
+# Proof names are unique across the folders of a set, since they share the work folder
 rm -f "$work"/*.verdict
-proofs=$(ls "$proof_dir"/*.sby 2> /dev/null | xargs -r -n 1 basename | sed 's/\.sby$//')
-total=$(echo "$proofs" | grep -c .)
+paths=$(for dir in $proof_dirs; do ls "$dir"/*.sby 2> /dev/null; done)
+if [ -n "${FORMAL_ONLY:-}" ]; then
+  paths=$(echo "$paths" | grep -E "/(${FORMAL_ONLY})\.sby$")
+fi
+total=$(echo "$paths" | grep -c .)
 if [ "$total" -eq 0 ]; then
-  echo "formal: no proofs in $proof_dir"
+  echo "formal: no proofs in $proof_dirs"
+  exit 1
+fi
+duplicates=$(echo "$paths" | xargs -n 1 basename | sort | uniq -d)
+if [ -n "$duplicates" ]; then
+  echo "formal: proof names used twice: $duplicates"
   exit 1
 fi
 echo "formal: $total proofs of set $set_name on $jobs jobs"
-echo "$proofs" | xargs -P "$jobs" -I {} bash -c 'run_proof {}'
+echo "$paths" | xargs -P "$jobs" -I {} bash -c 'run_proof {}'
 
-# Every proof must have passed, except those of the known-issues list, which are reported
-known_list=$proof_dir/known_issues.list
+# Every proof must have passed, except those of its folder's known-issues list, which are reported
 passed=0
 failed=0
 known=0
-for name in $proofs; do
+for path in $paths; do
+  name=$(basename "$path" .sby)
+  known_list=$(dirname "$path")/known_issues.list
   verdict=$(cat "$work/$name.verdict" 2> /dev/null)
   if [ "$verdict" = pass ]; then
     passed=$((passed + 1))
