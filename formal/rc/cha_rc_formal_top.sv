@@ -11,7 +11,11 @@ module cha_rc_formal_top
     // Recalls the home keeps open at once
     parameter int unsigned RECALLS = 2,
     // Cycles from taking a recall to its answer on the port, 0 for no bound
-    parameter int unsigned RECALL_BOUND = 0
+    parameter int unsigned RECALL_BOUND = 0,
+    // The home enables the port in the first cycle after reset, before any request is in
+    parameter bit ENABLE_FIRST = 1'b0,
+    // The proof script cuts out the fabric crossing, and requests enter the pipeline directly
+    parameter bit CORE = 1'b0
 ) (
     input logic                   clk,
     // Accelerator
@@ -182,8 +186,24 @@ module cha_rc_formal_top
   logic [2:0] req_index;
   logic [1:0] req_slot;
 
-  assign acc_req_take = acc_req_valid && acc_req_ready;
-  assign acc_rsp_take = acc_rsp_valid && acc_rsp_ready_i;
+  // Below the crossing the pipeline takes the requests and sends responses without a ready
+  logic core_req_ready;
+  logic core_rsp_valid;
+  cha_rc_acc_rsp_t core_rsp;
+
+  assign core_req_ready = CORE ? u_rc.pipe_cdc_req_ready : acc_req_ready;
+  assign core_rsp_valid = CORE ? u_rc.pipe_cdc_rsp_valid : acc_rsp_valid && acc_rsp_ready_i;
+  assign core_rsp = CORE ? u_rc.pipe_cdc_rsp : acc_rsp;
+
+  always_comb begin
+    if (CORE) begin
+      a_core_request : assume (u_rc.cdc_pipe_req_valid == acc_req_valid
+                               && u_rc.cdc_pipe_req == acc_req);
+    end
+  end
+
+  assign acc_req_take = acc_req_valid && core_req_ready;
+  assign acc_rsp_take = core_rsp_valid;
   assign snp_take = home_snp_valid && home_snp_ready;
   assign rsp_in_take = home_rsp_in_valid && home_rsp_in_ready;
   assign dat_in_take = home_dat_in_valid && home_dat_in_ready;
@@ -196,6 +216,35 @@ module cha_rc_formal_top
   assign req_index = addr_index(home_req.addr);
   assign req_slot = txn_slot(home_req.txn_id);
 
+  // Home epoch: one enable after reset, then the home's credit pulses. In a normal start
+  // the accelerator sends nothing until the abort of that enable has passed.
+  localparam int unsigned START_WAIT = 4;
+  logic [2:0] start_count_q;
+  logic started_q;
+  logic enable;
+  logic epoch_changed;
+  logic [COUNT_W-1:0] credits_owed_q;
+
+  assign enable = home_epoch == '0 && (ENABLE_FIRST || home_enable_i);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      home_epoch <= '0;
+      epoch_changed <= 1'b0;
+      start_count_q <= '0;
+      started_q <= 1'b0;
+      credits_owed_q <= '0;
+    end else begin
+      epoch_changed <= enable;
+      if (home_epoch != '0 && !started_q) start_count_q <= start_count_q + 1'b1;
+      if (start_count_q == 3'(START_WAIT - 1)) started_q <= 1'b1;
+      if (enable) home_epoch <= EPOCH_W'(1);
+      if (enable) credits_owed_q <= COUNT_W'(REGION_CREDITS);
+      else
+        credits_owed_q <= credits_owed_q - COUNT_W'(home_credit) + COUNT_W'(home_req_valid);
+    end
+  end
+
   // Accelerator: one request offered at a time, held until taken, tags unique
   logic [RC_TAGS-1:0] tag_open_q;
   logic [RC_TAGS-1:0] tag_store_q;
@@ -207,11 +256,11 @@ module cha_rc_formal_top
   always_comb begin
     tag_busy = tag_open_q;
     if (acc_req_valid) tag_busy[acc_req.tag] = 1'b1;
-    if (acc_rsp_take) tag_busy[acc_rsp.tag] = 1'b0;
+    if (acc_rsp_take) tag_busy[core_rsp.tag] = 1'b0;
   end
 
-  assign acc_offer = (!acc_req_valid || acc_req_ready) && acc_go_i && !tag_busy[acc_tag_i]
-      && !(acc_req_take && acc_req.tag == acc_tag_i);
+  assign acc_offer = (!acc_req_valid || core_req_ready) && acc_go_i && !tag_busy[acc_tag_i]
+      && !(acc_req_take && acc_req.tag == acc_tag_i) && (!ENABLE_FIRST || started_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,24 +275,6 @@ module cha_rc_formal_top
       acc_req.data <= acc_store_i ? acc_data_i : '0;
     end else if (acc_req_take) begin
       acc_req_valid <= 1'b0;
-    end
-  end
-
-  // Home epoch: one enable after reset, then the home's credit pulses
-  logic epoch_changed;
-  logic [COUNT_W-1:0] credits_owed_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      home_epoch <= '0;
-      epoch_changed <= 1'b0;
-      credits_owed_q <= '0;
-    end else begin
-      epoch_changed <= home_epoch == '0 && home_enable_i;
-      if (home_epoch == '0 && home_enable_i) home_epoch <= EPOCH_W'(1);
-      if (home_epoch == '0 && home_enable_i) credits_owed_q <= COUNT_W'(REGION_CREDITS);
-      else
-        credits_owed_q <= credits_owed_q - COUNT_W'(home_credit) + COUNT_W'(home_req_valid);
     end
   end
 
@@ -515,8 +546,8 @@ module cha_rc_formal_top
         recall_prompt_ok = 1'b0;
     end
 
-    response_once_ok = !acc_rsp_take || (tag_open_q[acc_rsp.tag]
-        && acc_rsp.opcode == (tag_store_q[acc_rsp.tag] ? ACC_STORE : ACC_LOAD));
+    response_once_ok = !acc_rsp_take || (tag_open_q[core_rsp.tag]
+        && core_rsp.opcode == (tag_store_q[core_rsp.tag] ? ACC_STORE : ACC_LOAD));
 
     read_own_ok = !(home_req_valid && home_req.opcode == OP_READ_OWN
         && (held_q[req_index] || reading_q[req_index] || leaving_q[req_index]));
@@ -600,10 +631,10 @@ module cha_rc_formal_top
         tag_writes_q[acc_req.tag] <= acc_req.opcode == ACC_STORE && acc_req.byte_en != '0;
       end
       if (acc_rsp_take) begin
-        tag_open_q[acc_rsp.tag] <= 1'b0;
-        if (tag_writes_q[acc_rsp.tag] && !acc_rsp.error
-            && phase_q[tag_line_q[acc_rsp.tag]] == 3'(PHASE_FILLED))
-          phase_q[tag_line_q[acc_rsp.tag]] <= 3'(PHASE_STORED);
+        tag_open_q[core_rsp.tag] <= 1'b0;
+        if (tag_writes_q[core_rsp.tag] && !core_rsp.error
+            && phase_q[tag_line_q[core_rsp.tag]] == 3'(PHASE_FILLED))
+          phase_q[tag_line_q[core_rsp.tag]] <= 3'(PHASE_STORED);
       end
 
       // Requests of the cache

@@ -14,10 +14,13 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_RC_COVER -GPROMPT=1 -GRECALLS=1 -GRECALL_BOUND=12 -F cha_rc_formal.f --top cha_rc_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_RC_COVER -GPROMPT=1 -GRECALLS=1 -GRECALL_BOUND=12 -GENABLE_FIRST=1 -F cha_rc_formal.f --top cha_rc_formal_top
 prep -top cha_rc_formal_top
 flatten
 memory_map
+opt -fast
+# Map to gates first, so that the cone of the properties leaves out the data paths
+techmap
 opt -fast
 splitcells
 splitnets -driver

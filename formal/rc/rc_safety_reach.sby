@@ -18,6 +18,9 @@ prep -top cha_rc_formal_top
 flatten
 memory_map
 opt -fast
+# Map to gates first, so that the cone of the properties leaves out the data paths
+techmap
+opt -fast
 splitcells
 splitnets -driver
 opt_clean
