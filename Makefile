@@ -23,6 +23,7 @@ FORMAL_DEFINE := +define+CHA_FORMAL_SIZE
 
 .PHONY: all lint test vl-build coverage elab synth rc-synth sim unit model formal formal-deep mutants filelists clean
 .PHONY: rc-filelists rc-sim rc-vl-build rc-test
+.PHONY: sys-filelists sys-sim
 
 all: lint test elab
 
@@ -109,12 +110,35 @@ rc-vl-build: rc-filelists
 	  || { tail -20 build.log; exit 1; }
 
 # The region cache list in the simulator, then in Verilator
-rc-test: rc-filelists
+rc-test: rc-filelists sys-filelists
+	@echo "test: region cache register map of the specification, sw/cha_rc_regs.h and the RTL"
+	@python3 $(REPO)/dv/unit/rc_regs/check_rc_register_map.py $(REPO)
 	@echo "test: region cache, simulator $(SIMULATOR)"
-	@TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
+	@TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_units.list $(REPO)/dv/tests/rc_tests.list
+	@echo "test: region cache, simulator $(SIMULATOR), formal size"
+	@SIZE=formal TB=rc bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests_formal_size.list
+	@echo "test: region cache on the home agent, simulator $(SIMULATOR)"
+	@TB=sys bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/sys_tests.list
 	@$(MAKE) -s rc-vl-build
 	@echo "test: region cache, Verilator"
 	@TB=rc SIM_BINARY=$(RC_VL_BINARY) bash $(REPO)/dv/run_tests.sh $(REPO)/dv/tests/rc_tests.list
+
+# System testbench: the home agent with the region cache on its region port 0. Nested lists are
+# expanded in place, and files that both tops list are kept once
+SYS_TB_LIST := $(BUILD)/sys_tb.f
+SYS_SIM_DIR := $(BUILD)/sys_sim/$(TEST)_$(SEED)
+
+sys-filelists:
+	@mkdir -p $(BUILD)
+	@while read -r line; do \
+	    case "$$line" in "-f "*) cat $(REPO)/$${line#-f } ;; *) echo "$$line" ;; esac; \
+	  done < $(REPO)/dv/tb_sys/cha_sys_tb.f \
+	  | sed -e 's#^rtl/#$(RTL_DIR)/#' -e 's#^dv/#$(REPO)/dv/#' -e 's#^+incdir+dv/#+incdir+$(REPO)/dv/#' \
+	  | awk '!seen[$$0]++' > $(SYS_TB_LIST).$$$$ && mv -f $(SYS_TB_LIST).$$$$ $(SYS_TB_LIST)
+
+sys-sim: sys-filelists
+	@mkdir -p $(SYS_SIM_DIR)
+	cd $(SYS_SIM_DIR) && $(call SIM_RUN,$(SYS_TB_LIST),$(SEED),$(TEST),$(SIM_OPTS),cha_sys_tb)
 
 # Line and branch coverage of the design and the test plan's cover points, from the data of the
 # Verilator run in make test; without that data it builds and runs the list itself

@@ -11,6 +11,9 @@ FIFO cycle by cycle. Both are checked exhaustively by rumur at small sizes,
 and each has cover statements that show the races it is meant for are
 reached. Where a model had to settle something that the architecture left open, the
 choice is listed below and is binding for the RTL and the reference model.
+A third model (``model/cha_rc_protocol.m``) checks the region cache's side of
+the protocol, with its pipeline and tables, against the home's rules. It is
+described under Region cache model.
 
 Running the models
 ------------------
@@ -85,6 +88,50 @@ example) is met trivially.
      - 146,577
      - 13 s
      - expected error found
+   * - ``cha_rc_protocol_victims``
+     - 1,531,809
+     - 84 s
+     - no error, 10 covers hit
+   * - ``cha_rc_protocol_errors``
+     - 325,279
+     - 17 s
+     - no error, 10 covers hit
+   * - ``cha_rc_protocol_ways``
+     - 1,392,700
+     - 66 s
+     - no error, 10 covers hit
+   * - ``cha_rc_protocol_no_victim_cam``
+     - 26,898
+     - 1 s
+     - expected error found
+   * - ``cha_rc_protocol_no_tag_bypass``
+     - 2,363
+     - 0 s
+     - expected error found
+   * - ``cha_rc_protocol_no_macro_stall``
+     - 8,994
+     - 0 s
+     - expected error found
+   * - ``cha_rc_protocol_no_replay_order``
+     - 5,723
+     - 0 s
+     - expected error found
+   * - ``cha_rc_protocol_no_unsent_answer``
+     - 186,137
+     - 4 s
+     - expected error found
+   * - ``cha_rc_protocol_no_free_same_cycle``
+     - 32,392
+     - 1 s
+     - expected error found
+   * - ``cha_rc_protocol_no_ack_hold``
+     - 148,703
+     - 5 s
+     - expected error found
+   * - ``cha_rc_protocol_no_turns``
+     - 31,268
+     - 1 s
+     - expected error found
 
 The figures above were measured by ``make model`` (rumur v2025.02.02, eight
 checker threads) on an eight-core machine shared with other jobs. The check
@@ -95,6 +142,13 @@ between half a minute and four minutes each, so the whole target took about
 why that configuration leaves the silent drop out. A run that stops at an error reports
 a state count that varies from run to run, because the checker threads race
 to the first error.
+
+The ``cha_rc_protocol`` rows come from a later ``make model`` of all 22
+runs, on the same machine while other jobs kept it at a load average of 30
+to 60. That run took 25 minutes in all, and each region cache check took
+less than a minute and a half. With two stores in its budget, the region
+cache's ``victims`` check took 562 s on four checker threads under the same
+load, which is why every region cache configuration allows one store.
 
 Message-level model
 -------------------
@@ -531,3 +585,398 @@ index differs by a multiple of 0x200 share a set at either size.
 The quiesce cases use the ``quiesce`` and ``wait_region`` commands and the
 stale-completion case also holds the region's responses, so they need the
 testbench to support those commands.
+
+Region cache model
+------------------
+
+The region cache's side of the two-state protocol is checked by one Murphi
+model (``model/cha_rc_protocol.m``) that joins the cache pipeline, the miss
+table and the writeback table, clocked one cycle per rule, to a home that
+acts at any time between cycles. The model was written before the cache RTL,
+from the region cache plan and the home's rules in the interface
+specification (Region requests, Snoops and recalls, Region credits, Data
+beats, Order on one line, Snoop order and Checks at the port). Where it had
+to settle something that the plan leaves open, the rule is listed under
+Region cache decisions below, and the cache specification must state it.
+
+Contents
+~~~~~~~~
+
+The cache has one home port, one set, two miss entries, two writeback
+entries and up to three accelerator requests in flight. Each configuration
+sets the ways and lines of the set. With two ways and two lines no fill ever
+displaces a line, so the smallest size at which a recall meets a fill, a
+writeback and a store has one way and two lines (``victims``). The ``ways``
+configuration has two ways and three lines, so that the choice of an invalid
+way and the pseudo-LRU are used.
+
+.. list-table:: Pipeline stages in the model
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work in the model
+   * - S0
+     - Pick one operation from the registered state: a fill that a recall
+       asked for, then fills and recalls taking turns, then the oldest
+       request that waits to replay, then a new accelerator request. Read
+       the tags.
+   * - S1
+     - Compare the tags (with a fill's tag write of the cycle before
+       forwarded), the valid and dirty flops, the miss CAM, the writeback
+       CAM and the lines of requests waiting to replay. Decide, and update
+       line state and pseudo-LRU at the end of the cycle. A miss allocates
+       a miss entry and reserves a writeback entry. A fill installs the
+       line, claims the reserved writeback entry for a valid victim and
+       completes its oldest request.
+   * - S2
+     - Read or write the data macro: loads, full-line stores, fills without
+       a victim, victim reads and recall reads. The stage, S1 and S0 wait a
+       cycle while the operation in S3 writes the same macro.
+   * - S3
+     - Partial-store merge writes and fill writes after a victim read,
+       accelerator responses, recall answers into the answer buffer, victim
+       data into its writeback entry.
+
+Each channel between the cache and the home is a FIFO of depth two (the
+request channel holds as many requests as there are credits), so the order
+within a channel is kept and the order between channels is free. The two
+beats of a grant travel as one message, and the cache takes each inbound
+message in the cycle it reaches the head of its channel. The cache sends at
+most one request and one outbound message (recall answer, acknowledge or
+writeback data, in that priority) per cycle, and a request only with a
+credit. Requests alternate between the miss and writeback tables.
+
+The home serializes each line. It grants a read-own with memory's data and
+waits for the acknowledge, answers a writeback of a line the cache owns with
+``RSP_COMP_DATAREQ`` and waits for the data, answers a stale writeback and
+every evict with ``RSP_COMP``, and returns a credit when a request leaves its
+FIFO. At any time it may recall a line that the cache owns and that has no
+transaction open, which stands for a host that wants the line. It never
+recalls a line before the grant was acknowledged and never has two recalls
+of one line out. In the ``errors`` configuration it may also answer any
+read-own with an error answer, at once and whatever the line is doing.
+
+Data is a version number per line. Each store that decides on a line makes
+the next version. A shadow keeps the version of the last store that
+responded.
+
+.. list-table:: Region cache properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - one owner
+     - A valid line in the array is owned in the home's view, is in one way
+       only, and has no miss entry. A line has at most one miss entry.
+   * - data
+     - A load returns the shadow's version. A grant, a recall answer
+       without data and an evict of an owned line find memory equal to the
+       shadow. Recall data and writeback data equal the shadow.
+   * - order and one response
+     - A response goes only to a request in the pipeline, which then ends,
+       and never while an older request to its line is still in the cache.
+       A request joins a miss entry only behind every waiter there.
+   * - recall answers
+     - The home takes an answer only for its one open recall of the line,
+       so a second or unasked answer is an error. The cache never meets a
+       recall of a line whose miss entry has not received its grant.
+   * - requests
+     - No read-own for a line valid in the array or held by a writeback
+       entry, no second read-own for a line at the home, no request beyond
+       the home's FIFO (no request without a credit), and no data request
+       or completion for a writeback entry that is not waiting for one.
+   * - reservations
+     - The reserved writeback entries never exceed the free ones, and every
+       victim finds its reserved entry.
+   * - turns
+     - Between two recall picks, at most one fill is picked while a recall
+       waits, not counting the fill that a recall asked for.
+   * - progress
+     - A budget of accelerator requests is issued. From every state, a state
+       in which every request has had its response and every table,
+       channel and home transaction is empty stays reachable (a rumur
+       liveness property). A state with no way forward but a stutter of the
+       clock is reported as a deadlock.
+
+Covers show that each configuration reaches a recall meeting a filled miss
+entry, a recall taking an unsent writeback, a recall crossing a sent
+writeback, a miss waiting for a writeback of its line, a request waiting for
+a miss entry, a replay, a stall of the data stage, a filled entry waiting
+for its acknowledge to leave, a dirty victim leaving and, in ``errors``, an
+error response. With two ways and three requests no miss can meet a
+writeback of its own line, so that cover is met trivially in ``ways``. With
+one way and two lines no acknowledge is still waiting when its fill op
+ends, so that cover is met trivially in ``victims`` and ``errors``, and the
+rule it is about is shown by ``ways`` and ``no_ack_hold`` only.
+
+.. list-table:: Region cache configurations
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Configuration
+     - Contents
+   * - ``victims``
+     - One way, two lines, four requests of which at most one is a store,
+       one credit, no error answers.
+   * - ``errors``
+     - As ``victims`` with three requests, and the home may answer any
+       read-own with an error answer.
+   * - ``ways``
+     - Two ways, three lines, three requests, no error answers.
+
+What the region cache model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- More than one home, the per-home arbitration and the epoch. The abort
+  (epoch change or software command) and a failed home are not modelled,
+  so the rules for dropping entries, invalidating a home's quarter and
+  cancelling in-flight operations are not checked.
+- The fabric clock crossing, the response buffer and fabric reset. A
+  response leaves the pipeline in S3 and is checked there.
+- Beats and byte enables. A line is one beat, so every access to a way uses
+  the same macro and the stall is taken for any two accesses to one way.
+  Full and partial stores differ only in where they write the macro.
+  Poison is not modelled.
+- Credit counts above one, channel depths above two, and the timing of the
+  home. One run by hand with two credits and three requests
+  (``CREDITS=2 BUDGET=3``) found no error, but it is not part of ``make
+  model``, and it did not reach a request waiting for a miss entry. The home acts between any two cycles, so latency targets, the
+  recall answer bound and the home's 16-cycle acknowledge assumption are
+  not checked. Of the starvation bounds only the turns of fills and
+  recalls are checked. Sending the acknowledge after the fill op changes
+  only latency here and is not caught.
+- The home's own limits. The home always has a tracker for a request, so
+  a deadlock that needs a home at its request limit (the reason for the
+  writeback reservation) cannot occur in the model.
+- The gate that offers a recall to the pipeline only while the answer
+  buffer has room. The model's answer buffer holds two answers and reports
+  an overflow as an error, which no configuration reached.
+- Miss timeouts and the error log.
+
+Region cache decisions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model runs the rules below. Each is binding for the cache RTL and its
+reference model, and the cache specification must state it.
+
+- A fill's victim enters the writeback CAM at the end of the fill op's S1,
+  in the cycle in which the line leaves the valid flops. Its data is
+  written into the entry in S3. The entry sends no request before its data
+  is in. A recall that finds such an entry reads the entry's data in its own
+  S3, which always comes after the fill op's S3.
+- A recall that finds its line in a writeback entry is answered by that
+  entry (the architecture's table), even when a miss entry for the line is
+  waiting. Such a miss entry has not sent its read-own, because the
+  writeback entry holds the line. A recall that finds a miss entry without
+  a grant, and no writeback entry, is an error.
+- A recall that finds in the miss CAM an entry whose grant is in (waiting
+  for its fill op, or with its fill op in S0) leaves the pipeline without
+  effect and goes back to the head of the recall queue. That entry's fill is
+  the next pick unless it has been picked already, and the recall has the
+  next turn after it, so it meets the installed line.
+- S0 picks from registered state. A new request can therefore be picked in
+  the cycle in which a fill op in S1 turns its other waiters into replays.
+  In S1, a request that finds no miss entry for its line but an older
+  request to the line waiting to replay, or waiting for a miss entry or a
+  reservation, does not look up. It waits behind that request, so replays
+  go in acceptance order ahead of newer requests to the line.
+- Requests that wait to replay are picked oldest first. A request that finds
+  no free miss entry or no writeback entry to reserve waits until both are
+  available. The condition is a level, checked every cycle, and every such
+  request then replays in order.
+- A writeback entry that frees in the cycle in which a new miss entry looks
+  up the writeback CAM also releases that miss entry, which otherwise
+  would wait for a free that has already happened.
+- A miss entry frees only when its fill op has finished and its
+  ``RSP_ACK`` has left. The acknowledge waits for neither the fill op nor
+  the pipeline, and the fill op does not wait for the acknowledge. A
+  recall answer ahead of the acknowledge on the home port can delay it past
+  the fill op.
+- A writeback or evict sent in the cycle in which a recall finds its entry
+  counts as sent. The recall is answered from the entry, and the entry then
+  waits for the stale ``RSP_COMP``.
+- An operation in S2 that reads or writes a way's macro (load, full store,
+  partial-store read, fill without a victim, victim read, recall read)
+  waits while the operation in S3 writes that macro (partial-store merge,
+  fill after a victim read). S1 and S0 wait with it and S0 picks nothing in
+  that cycle. S3 goes on.
+- The operation one behind a fill compares against the fill's new tag. Line
+  state and pseudo-LRU are flops read in S1 and written at its end, so the
+  operation behind sees them without a bypass.
+- A fill completes its oldest waiter in the fill op. A store there is
+  merged onto the fill data, and the line is dirty from the fill op's S1.
+- An error answer goes through the pipeline as a fill op that installs
+  nothing, releases the reservation and sends no acknowledge. It answers
+  the oldest waiter with an error response. Every other waiter replays in
+  order and gets its error response on its replay, without a lookup.
+- Outbound on a home port, recall answers go first, then acknowledges, then
+  writeback data.
+
+Region cache findings
+~~~~~~~~~~~~~~~~~~~~~
+
+Each rule below was taken out in turn, and the checker found the
+counterexample listed. ``make model`` repeats these runs and passes only if
+each still fails with the same error. The runs that end in a safety error
+use one checker thread, so that they report their shortest counterexample
+every time. The two that end in a deadlock have no other error to find and
+use every thread.
+
+.. list-table:: Region cache findings
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Run
+     - Counterexample
+     - Test case
+   * - ``no_victim_cam``
+     - The plan put the victim into its writeback entry in S3. Loads of A
+       and B miss and fill. B's fill op makes A (clean) its victim, and a
+       load of A one cycle behind it finds A neither in the valid flops nor
+       in the writeback CAM. It allocates a miss entry that does not wait
+       for the evict and sends ``OP_READ_OWN`` for A while A's evict is
+       still in the cache. A recall of A in the same slot would find the
+       line nowhere and lose dirty data.
+     - ``model_rc_victim_enters_cam``
+   * - ``no_tag_bypass``
+     - A load of A misses and is granted. A second load of A is picked in
+       the cycle in which A's fill op is in S1, so it compares the tags
+       read before the fill's write. It misses, finds no miss entry (the
+       fill op has taken A's out of the CAM) and allocates a second one for
+       a line that is in the array.
+     - ``model_rc_fill_tag_bypass``
+   * - ``no_macro_stall``
+     - A is installed by a fill. A partial store to A follows the fill op,
+       and a load of A follows the store. The load reads the macro in S2
+       in the cycle in which the store's merge is written in S3, and
+       returns the data from before the store.
+     - ``model_rc_merge_then_load``
+   * - ``no_replay_order``
+     - Two loads of A wait on one miss entry. A third load of A is picked
+       in the cycle in which the fill op, in S1, turns the second load into
+       a replay. The third load hits in S1 one cycle before the second
+       replays, so the two complete out of acceptance order.
+     - ``model_rc_replay_ahead_of_new``
+   * - ``no_unsent_answer``
+     - A store to A and a load of B miss. B's fill op makes the dirty A its
+       victim while the home recalls A. The recall finds A's writeback not
+       yet sent and answers ``RSP_SNP_ACK``, so the home takes stale memory
+       and the store is lost.
+     - ``model_rc_recall_unsent_writeback``
+   * - ``no_free_same_cycle``
+     - A's clean victim entry is cancelled by a recall, and the entry frees
+       in the cycle in which a new load of A looks up the writeback CAM.
+       The load's miss entry records the line as held, ignores the free
+       and never sends its read-own.
+     - ``model_rc_free_in_allocation_cycle``
+   * - ``no_ack_hold``
+     - Found in the ``ways`` configuration with the plan's rules. A store
+       to A and a load of B fill both ways, and a load of C misses. The
+       home recalls A and B, and the two recall answers hold the outbound
+       port when C's grant arrives. C's fill op finishes before C's
+       acknowledge leaves, the entry is freed with the acknowledge still
+       owed, and the home waits for it for ever.
+     - ``model_rc_ack_behind_recall_answers``
+   * - ``no_turns``
+     - Fills always go before recalls. Loads of A and B miss, and both
+       grants arrive together. The home recalls A as soon as A's
+       acknowledge arrives, and both fill ops are picked before the recall.
+       The model checks the turns as a bound on fills, not as a latency.
+     - ``model_rc_recall_between_fills``
+   * - ``victims``, ``errors``, ``ways``
+     - No error with the decisions above.
+     -
+
+Region cache test cases
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These cases are for the cache's testbench, at the formal size (two sets of
+two ways, two miss entries). Lines A, B and C share one set and one home.
+The home model answers a read-own with its grant a few cycles after it and
+recalls only when told. Where a race depends on an exact pipeline cycle,
+the case sweeps the delay of the last stimulus over the range given, one run
+per delay, because the accelerator port reaches the pipeline through the
+crossing. Every case checks the responses against the reference model and
+ends with every request answered and every table empty.
+
+.. list-table:: Region cache directed cases
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Stimulus and expected outcome
+   * - ``model_rc_victim_enters_cam``
+     - From an empty cache, load A and load B and wait for both responses.
+       Load C, which displaces A (clean, least recently used). Send a load
+       of A 0 to 8 cycles after C's second grant beat. The cache sends
+       ``OP_EVICT`` for A and no ``OP_READ_OWN`` for A before the evict's
+       ``RSP_COMP``, then exactly one, and the load returns memory's data.
+       Repeat with a store to A before C, and with a recall of A in place
+       of the load: the answer is ``RSP_SNP_ACK`` for the clean line and
+       ``RSP_SNP_ACK_DATA`` with the stored bytes for the dirty one.
+   * - ``model_rc_fill_tag_bypass``
+     - From an empty cache, load A. Send a second load of A 0 to 6 cycles
+       after the grant's second beat. Exactly one ``OP_READ_OWN`` for A is
+       sent, and both loads return memory's data in order.
+   * - ``model_rc_merge_then_load``
+     - With A owned, send a partial store to A (beat 0) and a load of A
+       (beat 0) in consecutive cycles. The load returns the merged bytes.
+       Repeat with a recall of A in place of the load (answer with the
+       merged line) and with a load of C that displaces A in place of the
+       load (writeback data with the merged line).
+   * - ``model_rc_replay_ahead_of_new``
+     - From an empty cache, send two loads of A before the grant. Send a
+       third request to A, a load and then in a second run a store, 0 to 6
+       cycles after the grant's second beat. The responses come in
+       acceptance order, and the second load does not see the store.
+   * - ``model_rc_recall_unsent_writeback``
+     - Store to A from an empty cache. Stop the home's credit pulses and
+       load C, which displaces the dirty A, so A's writeback cannot be
+       sent. Recall A. The answer is ``RSP_SNP_ACK_DATA`` with the stored
+       bytes, and no ``OP_WRITEBACK`` for A is ever sent. Repeat with a
+       clean A (``RSP_SNP_ACK``, no ``OP_EVICT``), and with the credit
+       pulses running and the recall sent 0 to 6 cycles after C's second
+       grant beat.
+   * - ``model_rc_free_in_allocation_cycle``
+     - With A owned clean and the credit pulses stopped, load C so that A
+       becomes an evict entry that cannot be sent. Recall A, and send a
+       load of A 0 to 6 cycles after the recall. The recall is answered
+       ``RSP_SNP_ACK``, the evict is never sent, and once the credit pulses
+       resume the cache sends ``OP_READ_OWN`` for A and the load completes.
+       Repeat with the evict sent and its ``RSP_COMP`` timed 0 to 6 cycles
+       around the load.
+   * - ``model_rc_ack_behind_recall_answers``
+     - Store to A and load B from an empty cache, so both ways are valid.
+       Load C. Recall A and B back to back and hold the home's response
+       ready low for 4 to 12 cycles from the arrival of C's second grant
+       beat, so the recall answers hold the port. C's ``RSP_ACK`` is sent
+       exactly once, after the two answers, the load of C completes, and
+       the miss entry is not reused before the acknowledge has left.
+   * - ``model_rc_recall_between_fills``
+     - From an empty cache, load A and load B, and let the home send both
+       grants together. Recall A 0 to 4 cycles after A's ``RSP_ACK``. At most
+       one fill op runs ahead of the recall, so it is answered within the
+       12-cycle recall target of the cache's specification at every delay.
+   * - ``model_rc_recall_meets_fill``
+     - From an empty cache, load B and store to A. Grant B and A, and
+       recall A 0 to 6 cycles after A's ``RSP_ACK``, so that the recall
+       can reach S1 before A's fill op. The store completes first and the
+       recall is answered ``RSP_SNP_ACK_DATA`` with the stored bytes.
+   * - ``model_rc_recall_writeback_with_miss``
+     - Store to A, then load C, which displaces the dirty A, with the
+       credit pulses stopped. Load A, which must wait for A's writeback
+       entry. Recall A. The answer is ``RSP_SNP_ACK_DATA`` from the
+       writeback entry, and then the cache sends ``OP_READ_OWN`` for A and
+       the load returns the stored bytes. Repeat with the writeback sent
+       before the recall (stale ``RSP_COMP`` after the answer).
+   * - ``model_rc_error_answer_waiters``
+     - Send a load, a store and a load of A, a line the home answers with an
+       error answer. Each request gets an error response, in order, no
+       ``RSP_ACK`` is sent and no line is installed. A later load of A
+       sends a new ``OP_READ_OWN``.
+
+The last three cases cover rules that the plan left open and that the model
+settled (see Region cache decisions) rather than counterexamples that it
+found.

@@ -733,8 +733,10 @@ module cha_tb;
   `include "cha_tb_tests_credits.svh"
   `include "cha_tb_tests_failure.svh"
   `include "cha_tb_tests_victims.svh"
+  `include "cha_tb_tests_gaps.svh"
   `include "cha_tb_cases.svh"
   `include "cha_tb_tests_coverage.svh"
+  `include "cha_tb_tests_dbuf.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection, watchdog and verdict
@@ -802,9 +804,16 @@ module cha_tb;
       "fail_read_own_at_port": test_fail_read_own_at_port();
       "dbuf_bank_share": test_dbuf_bank_share();
       "dbuf_same_cycle_merge": test_dbuf_same_cycle_merge();
+      "dbuf_read_contest": test_dbuf_read_contest();
+      "dbuf_two_streams": test_dbuf_two_streams();
       "register_decode": test_register_decode();
       "unexpected_tracker_numbers": test_unexpected_tracker_numbers();
       "error_answers": test_error_answers();
+      "credit_drop_refill_owed": test_credit_drop_refill_owed();
+      "credit_count_failed": test_credit_count_failed();
+      "fail_behind_full_alloc_fifo": test_fail_behind_full_alloc_fifo();
+      "victim_start_queue_full": test_victim_start_queue_full();
+      "victim_bound_worst": test_victim_bound_worst();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));
