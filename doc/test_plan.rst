@@ -824,6 +824,153 @@ many error answers at once, so the bound is measured per answer on a line and
 counts only cycles in which the home answers nothing. In ``make test`` the longest such wait is
 37 cycles at the product size and 29 at the formal size.
 
+Region cache proofs
+-------------------
+
+The region cache (``cha_rc_top``) has its own proofs at its formal size
+(``CHA_FORMAL_SIZE``): one home port, 2 sets by 2 ways, 2 miss entries, 2
+writeback entries, 4 tags and crossing FIFOs of 4 entries. ``make formal`` runs
+the proofs in ``formal/rc/`` with those of the home, and ``make formal-deep`` runs
+the longer ones in ``formal/deep/`` whose names begin with ``rc_``. With
+``FORMAL_ONLY='rc_.*'`` in the environment, ``formal/run.sh`` runs only the
+cache's proofs of a set.
+
+Environment
+~~~~~~~~~~~
+
+The environment in ``formal/rc/cha_rc_formal_top.sv`` drives every port of the
+cache. The fabric clock is tied to the home clock and both resets are released
+together, so the crossing is proved only at equal clocks and never with a fabric
+reset alone. Software writes the fabric port enable once after reset.
+
+The accelerator offers one request at a time and holds it until it is taken. It
+picks a load or a store, one of eight lines of the home (two sets, four tags
+each), a beat, byte enables and data, and a tag that has no request in the
+cache. It takes responses when it likes. The core proofs cut the crossing's
+request outputs in the proof script, and the same accelerator then drives the
+pipeline directly. Its response is the pipeline's response, which has no ready.
+
+The home keeps to its region-port rules. It enables the port once (epoch 0 to 1),
+in a cycle of its choice or in the first cycle after reset, and sends the
+``REGION_CREDITS`` pulses of the enable and one for each request after it
+arrived, never in the cycle of the new epoch. It grants each read-own with beat 0
+and then beat 1 (or answers it with an error on both beats), completes a
+writeback with ``RSP_COMP_DATAREQ`` while the cache owns the line in its view and
+with a stale ``RSP_COMP`` otherwise, and completes an evict with ``RSP_COMP``,
+in any order and after any delay. It recalls only a line the cache owns in its
+view, which starts with the acknowledge of the grant, one recall of a line at a
+time and at most two recalls at once. It serves no writeback or evict of a line
+while it recalls that line. Tracker numbers are free 8-bit values that are unique
+among the grants, recalls and data requests still open. Every message it offers
+is held until the cache takes it, and it takes the cache's answers and data when
+it likes, or at once in the recall bound proofs. The home never changes the
+epoch again, never aborts and never fails, and software never aborts a home.
+
+A RAM read in the cycle its word is written returns ``x``, which the proof script
+turns into a free value. The script maps the design to gates before it cuts the
+cone of the properties, which leaves the data paths out of the proof.
+
+Properties
+~~~~~~~~~~
+
+The properties are stated at the ports, except that the cache's hold on a
+recalled line ends with the pipeline's recall answer, so that a read-own sent
+while the answer waits at the home port is legal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Property
+     - Proof (``cha_rc_formal_top``)
+     - Simulation (``cha_rc_proof_checker``)
+   * - Every recall answered exactly once
+     - ``a_recall_once``: every ``RSP_SNP_ACK`` or ``RSP_SNP_ACK_DATA`` and every
+       data beat fits a recall taken and not yet answered, no beat follows an
+       answer without data, and a recall ends with its answer and both beats
+     - ``a_recall_once``, ``a_recall_data_once``, per home, cleared by an abort
+   * - Recall bound
+     - ``a_recall_bound``: with the home taking answers at once and one recall at
+       a time, the answer is on the port within 12 cycles of the cycle the
+       recall was taken
+     - ``a_recall_bound``: 12 cycles to the first cycle the answer is presented,
+       for a recall taken when no other recall of its home was open
+   * - Every accelerator request answered exactly once
+     - ``a_response_once``: every response has the tag of a request in the cache
+       and its opcode
+     - ``a_response_once`` on the fabric clock, cleared by a fabric reset
+   * - No read-own for a line held or with a writeback entry
+     - ``a_read_own``: no read-own of a line granted and not since given up by a
+       recall answer, a writeback or an evict, of a line with a read-own open,
+       or of a line whose writeback or evict is not complete
+     - ``a_read_own``, with the granted lines kept in a table as large as the
+       cache and its writeback table, ``a_held_room`` if it overflows
+   * - No request without a credit
+     - ``a_credit``: the credit count by the home's region rules is above zero
+       in the cycle of each request
+     - ``a_credit``
+
+``a_port_known`` in the proofs also requires each request's ``txn_id`` to name
+an entry of the formal size that has no request open. Each proof has a reach
+proof in the same environment with three cover points: a line filled, a line
+recalled with data, and a line filled, stored into, recalled with its data and
+filled again (``c_line_round_trip``). The bounded proofs are as deep as the
+cycle in which the round trip is reached, plus one.
+
+The exactly-once properties are checked as at most once, with the right tag or
+tracker. That every request and recall is answered at all is checked by the
+recall bound for recalls, and for accelerator requests only by the testbench's
+scoreboard at the end of each test.
+
+Proofs
+~~~~~~
+
+A depth of ``d`` checks cycles 0 to ``d - 1`` including the two reset cycles.
+The run times are wall times on the shared 8-core machine with three proofs at a
+time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 16 22
+
+   * - Proof
+     - Environment and method
+     - Depth
+     - Result and run time
+RESULTS_TABLE
+
+Findings
+~~~~~~~~
+
+``rc_safety`` fails in cycle 21 on ``a_read_own`` and ``a_port_known``, and the
+fault is in the RTL. A request that the pipeline takes in the cycles around the
+abort of an epoch change starts a miss entry that the abort then ends, but the
+entry's read-own still leaves, and the entry can be taken again for the same line:
+
+* Stimulus: the accelerator sends loads of line 6 (address ``0x180``) with
+  tags 0 and 1, taken in cycles 10 and 12. The home enables the port (epoch 0 to
+  1) in cycle 13 and sends credit pulses in cycles 14 and 15.
+* Expected: the abort ends every miss entry of the home with error responses,
+  so no read-own leaves for a request taken before it, and the home never sees
+  two read-owns of one line open at once.
+* Seen: miss entry 0 starts for line 6 in cycle 14 and is marked as an error by
+  the abort in cycle 15, but its read-own (``txn_id`` 0) leaves in cycle 16. The
+  entry ends, starts again for tag 1 on line 6, and sends a second read-own of
+  line 6 with ``txn_id`` 0 in cycle 20, while the home is answering the first,
+  and the new entry takes the first read-own's answer.
+
+The proof is kept and listed in ``formal/rc/known_issues.list``. The same fault
+appears in the core environment within 11 cycles when the accelerator may send
+in the cycle of the enable, so the core proofs and ``rc_safety_started`` let the
+accelerator start 4 cycles after the enable, as in the normal start, and check
+everything else behind it. The abort of a later epoch change or of the register
+command is not checked by any proof.
+
+In simulation, ``make rc-sim TEST=rc_random_r100 SEED=4`` compiles the proof
+checker with the testbench and passes with none of its assertions firing. With
+the recall bound set to 2 cycles and the read-own check inverted, both fire in
+that test. The credit check was not probed that way.
+
 Protocol model counterexamples
 ------------------------------
 

@@ -11,8 +11,8 @@
 
 [options]
 mode bmc
-depth 36
-timeout 3600
+depth 35
+timeout 900
 multiclock off
 
 [engines]

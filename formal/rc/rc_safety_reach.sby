@@ -5,8 +5,8 @@
 
 [options]
 mode cover
-depth 36
-timeout 3600
+depth 35
+timeout 900
 multiclock off
 
 [engines]

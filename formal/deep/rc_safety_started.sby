@@ -1,7 +1,8 @@
 # Region cache safety after a normal start
 #
 # The environment of rc_safety.sby, except that the home enables the port in the first
-# cycle after reset, before any accelerator request can reach it, as in the normal start.
+# cycle after reset, and the accelerator sends its first request 4 cycles later, as in
+# the normal start.
 # Bounded model check from reset, fabric clock tied to the home clock. The accelerator
 # sends loads and stores of its choice to eight lines of one home with unique tags and
 # takes responses when it likes. The home enables the port once, returns credits, grants
@@ -13,8 +14,8 @@
 
 [options]
 mode bmc
-depth 36
-timeout 3600
+depth 35
+timeout 1800
 multiclock off
 
 [engines]

@@ -1,12 +1,12 @@
-# Reach of the core recall bound depth
+# Reach of the core safety depth
 #
-# Cover points in the environment of rc_core_recall_bound.sby: a line filled, stored,
-# recalled with its data and filled again. Each must be reached within the depth of
-# rc_core_recall_bound.sby.
+# Cover points in the environment of rc_core_safety.sby: a line filled, stored, recalled
+# with its data and filled again. Each must be reached within the depth of
+# rc_core_safety.sby.
 
 [options]
 mode cover
-depth 32
+depth 30
 timeout 1800
 multiclock off
 
@@ -14,7 +14,7 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_RC_COVER -GCORE=1 -GENABLE_FIRST=1 -GPROMPT=1 -GRECALLS=1 -GRECALL_BOUND=12 -F cha_rc_formal.f --top cha_rc_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_RC_COVER -GCORE=1 -GENABLE_FIRST=1 -F cha_rc_formal.f --top cha_rc_formal_top
 prep -top cha_rc_formal_top
 # Cut the requests from the fabric crossing, which the environment then drives
 select -assert-count 2 w:u_rc.cdc_pipe_req_valid w:u_rc.cdc_pipe_req

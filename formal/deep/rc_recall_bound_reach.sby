@@ -1,19 +1,20 @@
-# Reach of the started safety depth
+# Reach of the recall bound depth
 #
-# Cover points in the environment of rc_safety_started.sby: a line filled, stored, recalled with
-# its data and filled again. Each must be reached within the depth of rc_safety_started.sby.
+# Cover points in the environment of rc_recall_bound.sby: a line filled, stored, recalled
+# with its data and filled again. Each must be reached within the depth of
+# rc_recall_bound.sby.
 
 [options]
 mode cover
-depth 36
-timeout 3600
+depth 35
+timeout 1800
 multiclock off
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_RC_COVER -GENABLE_FIRST=1 -F cha_rc_formal.f --top cha_rc_formal_top
+read_slang -DCHA_FORMAL_SIZE -DCHA_RC_COVER -GPROMPT=1 -GRECALLS=1 -GRECALL_BOUND=12 -GENABLE_FIRST=1 -F cha_rc_formal.f --top cha_rc_formal_top
 prep -top cha_rc_formal_top
 flatten
 memory_map

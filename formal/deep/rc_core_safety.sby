@@ -3,7 +3,8 @@
 # Bounded model check from reset of the cache below the fabric crossing: the proof cuts
 # the crossing's request outputs, and the environment drives them with loads and stores of
 # its choice to eight lines of one home, held until the pipeline takes them, with unique
-# tags. The home enables the port in the first cycle after reset, returns credits, grants
+# tags, starting 4 cycles after the home has enabled the port in the first cycle after
+# reset, once the abort of that enable has passed. The home returns credits, grants
 # read-owns (or answers them with an error), completes writebacks and evicts, takes the
 # cache's answers and data when it likes, and recalls owned lines, two at a time at most.
 # Checked every cycle: every recall answered at most once with its data, every request
@@ -12,12 +13,12 @@
 
 [options]
 mode bmc
-depth 32
+depth 30
 timeout 1800
 multiclock off
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -DCHA_FORMAL_SIZE -DCHA_RC_PROVE -GCORE=1 -GENABLE_FIRST=1 -F cha_rc_formal.f --top cha_rc_formal_top

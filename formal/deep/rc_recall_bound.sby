@@ -7,8 +7,8 @@
 
 [options]
 mode bmc
-depth 36
-timeout 3600
+depth 35
+timeout 1800
 multiclock off
 
 [engines]

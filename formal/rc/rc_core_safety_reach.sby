@@ -1,38 +1,0 @@
-# Reach of the core safety depth
-#
-# Cover points in the environment of rc_core_safety.sby: a line filled, stored, recalled
-# with its data and filled again. Each must be reached within the depth of
-# rc_core_safety.sby.
-
-[options]
-mode cover
-depth 32
-timeout 1800
-multiclock off
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang -DCHA_FORMAL_SIZE -DCHA_RC_COVER -GCORE=1 -GENABLE_FIRST=1 -F cha_rc_formal.f --top cha_rc_formal_top
-prep -top cha_rc_formal_top
-# Cut the requests from the fabric crossing, which the environment then drives
-select -assert-count 2 w:u_rc.cdc_pipe_req_valid w:u_rc.cdc_pipe_req
-cutpoint w:u_rc.cdc_pipe_req_valid w:u_rc.cdc_pipe_req
-flatten
-memory_map
-opt -fast
-# Map to gates first, so that the cone of the properties leaves out the data paths
-techmap
-opt -fast
-splitcells
-splitnets -driver
-opt_clean
-select -set coi t:$check t:$cover t:$assume %u %u %ci*
-delete @coi %n
-opt_clean
-# A RAM read in the cycle its word is written returns x, so every x becomes a free value
-setundef -anyseq
-
-[files]
-cha_rc_formal.f
