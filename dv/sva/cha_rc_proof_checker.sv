@@ -67,12 +67,12 @@ module cha_rc_proof_checker
 
   always_ff @(posedge fab_clk or negedge fab_rst_n) begin
     if (!fab_rst_n) begin
-      tag_open_q <= '0;
+      tag_open_q  <= '0;
       tag_store_q <= '0;
     end else begin
       if (acc_rsp_valid_o && acc_rsp_ready_i) tag_open_q[acc_rsp_o.tag] <= 1'b0;
       if (acc_req_valid_i && acc_req_ready_o) begin
-        tag_open_q[acc_req_i.tag] <= 1'b1;
+        tag_open_q[acc_req_i.tag]  <= 1'b1;
         tag_store_q[acc_req_i.tag] <= acc_req_i.opcode == ACC_STORE;
       end
     end
@@ -217,16 +217,16 @@ module cha_rc_proof_checker
       for (int r = 0; r < RECALL_SLOTS; r++) begin
         if (recall_open_q[r] && !recall_answered_q[r] && recall_trk_q[r] == rsp_out.trk_id) begin
           answer_match = 1'b1;
-          answer_slot = r;
+          answer_slot  = r;
         end
         if (recall_open_q[r] && recall_trk_q[r] == dat_out.trk_id && !recall_beats_q[r][dat_out.beat]
             && !(recall_answered_q[r] && !recall_data_q[r])) begin
           beat_match = 1'b1;
-          beat_slot = r;
+          beat_slot  = r;
         end
         if (recall_open_q[r] && !recall_served_q[r] && recall_trk_q[r] == pipe_home_answer.trk_id) begin
           pipe_match = 1'b1;
-          pipe_slot = r;
+          pipe_slot  = r;
         end
         if (!recall_open_q[r]) begin
           recall_free = 1'b1;
@@ -245,7 +245,7 @@ module cha_rc_proof_checker
         if (leave_open_q[w] && leave_data_q[w] && leave_trk_q[w] == dat_out.trk_id
             && !leave_beats_q[w][dat_out.beat]) begin
           leave_beat_match = 1'b1;
-          leave_beat_slot = w;
+          leave_beat_slot  = w;
         end
         if (leave_open_q[w] && leave_line_q[w] == req_line) leave_hit = 1'b1;
       end
@@ -281,22 +281,22 @@ module cha_rc_proof_checker
         recall_data_q <= '0;
         recall_served_q <= '0;
       end else if (abort_now) begin
-        read_open_q <= '0;
-        leave_open_q <= '0;
-        leave_data_q <= '0;
-        held_valid_q <= '0;
+        read_open_q   <= '0;
+        leave_open_q  <= '0;
+        leave_data_q  <= '0;
+        held_valid_q  <= '0;
         recall_open_q <= '0;
       end else begin
         // Requests of the cache
         if (home_req_valid_o[h]) begin
           if (home_req_o[h].opcode == OP_READ_OWN) begin
-            read_open_q[home_req_o[h].txn_id[RC_MISS_W-1:0]] <= 1'b1;
-            read_line_q[home_req_o[h].txn_id[RC_MISS_W-1:0]] <= req_line;
+            read_open_q[home_req_o[h].txn_id[RC_MISS_W-1:0]]  <= 1'b1;
+            read_line_q[home_req_o[h].txn_id[RC_MISS_W-1:0]]  <= req_line;
             read_beats_q[home_req_o[h].txn_id[RC_MISS_W-1:0]] <= '0;
           end else begin
-            leave_open_q[home_req_o[h].txn_id[RC_WB_W-1:0]] <= 1'b1;
-            leave_data_q[home_req_o[h].txn_id[RC_WB_W-1:0]] <= 1'b0;
-            leave_line_q[home_req_o[h].txn_id[RC_WB_W-1:0]] <= req_line;
+            leave_open_q[home_req_o[h].txn_id[RC_WB_W-1:0]]  <= 1'b1;
+            leave_data_q[home_req_o[h].txn_id[RC_WB_W-1:0]]  <= 1'b0;
+            leave_line_q[home_req_o[h].txn_id[RC_WB_W-1:0]]  <= req_line;
             leave_beats_q[home_req_o[h].txn_id[RC_WB_W-1:0]] <= '0;
             for (int s = 0; s < HELD_SLOTS; s++) begin
               if (held_valid_q[s] && held_line_q[s] == req_line) held_valid_q[s] <= 1'b0;
@@ -312,7 +312,7 @@ module cha_rc_proof_checker
             read_open_q[dat_in.txn_id[RC_MISS_W-1:0]] <= 1'b0;
             if (!dat_in.error && held_free) begin
               held_valid_q[held_free_slot] <= 1'b1;
-              held_line_q[held_free_slot] <= read_line_q[dat_in.txn_id[RC_MISS_W-1:0]];
+              held_line_q[held_free_slot]  <= read_line_q[dat_in.txn_id[RC_MISS_W-1:0]];
             end
           end
         end
@@ -322,7 +322,7 @@ module cha_rc_proof_checker
             && leave_open_q[rsp_in.txn_id[RC_WB_W-1:0]]) begin
           if (rsp_in.opcode == RSP_COMP_DATAREQ && !rsp_in.error) begin
             leave_data_q[rsp_in.txn_id[RC_WB_W-1:0]] <= 1'b1;
-            leave_trk_q[rsp_in.txn_id[RC_WB_W-1:0]] <= rsp_in.trk_id;
+            leave_trk_q[rsp_in.txn_id[RC_WB_W-1:0]]  <= rsp_in.trk_id;
           end else begin
             leave_open_q[rsp_in.txn_id[RC_WB_W-1:0]] <= 1'b0;
           end
@@ -359,7 +359,7 @@ module cha_rc_proof_checker
           automatic logic [BEATS-1:0] beats = recall_beats_q[r];
           if (!recall_open_q[r]) {answered, with_data, beats} = '0;
           if (answer_take && answer_match && answer_slot == r) begin
-            answered = 1'b1;
+            answered  = 1'b1;
             with_data = rsp_out.opcode == RSP_SNP_ACK_DATA;
           end
           if (dat_out_take && beat_match && beat_slot == r) beats[dat_out.beat] = 1'b1;
@@ -382,13 +382,20 @@ module cha_rc_proof_checker
     assert property (@(posedge clk) disable iff (!rst_n || abort_recent)
                      answer_take |-> answer_match
                      && !(rsp_out.opcode == RSP_SNP_ACK && recall_beats_q[answer_slot] != '0))
-    else $error("home %0d: recall answer for tracker %0d, which has no recall waiting", h,
-                rsp_out.trk_id);
+    else
+      $error(
+          "home %0d: recall answer for tracker %0d, which has no recall waiting", h, rsp_out.trk_id
+      );
 
     a_recall_data_once :
     assert property (@(posedge clk) disable iff (!rst_n || abort_recent) beat_ok)
-    else $error("home %0d: data beat %0d for tracker %0d, which asked for none", h, dat_out.beat,
-                dat_out.trk_id);
+    else
+      $error(
+          "home %0d: data beat %0d for tracker %0d, which asked for none",
+          h,
+          dat_out.beat,
+          dat_out.trk_id
+      );
 
     a_recall_bound :
     assert property (@(posedge clk) disable iff (!rst_n || abort_recent) !recall_late)
@@ -398,12 +405,18 @@ module cha_rc_proof_checker
     a_read_own :
     assert property (@(posedge clk) disable iff (!rst_n || abort_recent)
                      req_read_own |-> !held_hit && !read_hit && !leave_hit)
-    else $error("home %0d: read-own of line 0x%0h (held %0b, read %0b, leaving %0b)", h, req_line,
-                held_hit, read_hit, leave_hit);
+    else
+      $error(
+          "home %0d: read-own of line 0x%0h (held %0b, read %0b, leaving %0b)",
+          h,
+          req_line,
+          held_hit,
+          read_hit,
+          leave_hit
+      );
 
     a_held_room :
-    assert property (@(posedge clk) disable iff (!rst_n || abort_recent)
-                     dat_in_take |-> held_free)
+    assert property (@(posedge clk) disable iff (!rst_n || abort_recent) dat_in_take |-> held_free)
     else $error("home %0d: more lines held than the cache and its writeback table hold", h);
   end
 

@@ -17,33 +17,33 @@ module cha_rc_formal_top
     // The proof script cuts out the fabric crossing, and requests enter the pipeline directly
     parameter bit CORE = 1'b0
 ) (
-    input logic                   clk,
+    input logic                clk,
     // Accelerator
-    input logic                   acc_go_i,
-    input logic                   acc_store_i,
-    input logic [  RC_TAG_W-1:0]  acc_tag_i,
-    input logic [           2:0]  acc_line_i,
-    input logic                   acc_beat_i,
-    input logic [      BE_W-1:0]  acc_byte_en_i,
-    input logic [    DATA_W-1:0]  acc_data_i,
-    input logic                   acc_rsp_ready_i,
+    input logic                acc_go_i,
+    input logic                acc_store_i,
+    input logic [RC_TAG_W-1:0] acc_tag_i,
+    input logic [         2:0] acc_line_i,
+    input logic                acc_beat_i,
+    input logic [    BE_W-1:0] acc_byte_en_i,
+    input logic [  DATA_W-1:0] acc_data_i,
+    input logic                acc_rsp_ready_i,
     // Home
-    input logic                   home_enable_i,
-    input logic                   home_credit_go_i,
-    input logic                   home_snp_go_i,
-    input logic [           2:0]  home_snp_line_i,
-    input logic [  TXN_ID_W-1:0]  home_snp_trk_i,
-    input logic                   home_rsp_go_i,
-    input logic [           1:0]  home_rsp_slot_i,
-    input logic [  TXN_ID_W-1:0]  home_rsp_trk_i,
-    input logic                   home_dat_go_i,
-    input logic [           1:0]  home_dat_slot_i,
-    input logic [  TXN_ID_W-1:0]  home_dat_trk_i,
-    input logic                   home_dat_error_i,
-    input logic [  POISON_W-1:0]  home_dat_poison_i,
-    input logic [    DATA_W-1:0]  home_dat_data_i,
-    input logic                   home_rsp_ready_i,
-    input logic                   home_dat_ready_i
+    input logic                home_enable_i,
+    input logic                home_credit_go_i,
+    input logic                home_snp_go_i,
+    input logic [         2:0] home_snp_line_i,
+    input logic [TXN_ID_W-1:0] home_snp_trk_i,
+    input logic                home_rsp_go_i,
+    input logic [         1:0] home_rsp_slot_i,
+    input logic [TXN_ID_W-1:0] home_rsp_trk_i,
+    input logic                home_dat_go_i,
+    input logic [         1:0] home_dat_slot_i,
+    input logic [TXN_ID_W-1:0] home_dat_trk_i,
+    input logic                home_dat_error_i,
+    input logic [POISON_W-1:0] home_dat_poison_i,
+    input logic [  DATA_W-1:0] home_dat_data_i,
+    input logic                home_rsp_ready_i,
+    input logic                home_dat_ready_i
 );
 
   localparam int unsigned LINES = 8;
@@ -171,7 +171,8 @@ module cha_rc_formal_top
 
   always_ff @(posedge clk) begin
     if (!rst_n) apb_step_q <= 2'd1;
-    else if (apb_step_q == 2'd1 || (apb_step_q == 2'd2 && apb_pready)) apb_step_q <= apb_step_q + 1'b1;
+    else if (apb_step_q == 2'd1 || (apb_step_q == 2'd2 && apb_pready))
+      apb_step_q <= apb_step_q + 1'b1;
   end
 
   // Events at the ports
@@ -197,8 +198,8 @@ module cha_rc_formal_top
 
   always_comb begin
     if (CORE) begin
-      a_core_request : assume (u_rc.cdc_pipe_req_valid == acc_req_valid
-                               && u_rc.cdc_pipe_req == acc_req);
+      a_core_request :
+      assume (u_rc.cdc_pipe_req_valid == acc_req_valid && u_rc.cdc_pipe_req == acc_req);
     end
   end
 
@@ -240,8 +241,7 @@ module cha_rc_formal_top
       if (start_count_q == 3'(START_WAIT - 1)) started_q <= 1'b1;
       if (enable) home_epoch <= EPOCH_W'(1);
       if (enable) credits_owed_q <= COUNT_W'(REGION_CREDITS);
-      else
-        credits_owed_q <= credits_owed_q - COUNT_W'(home_credit) + COUNT_W'(home_req_valid);
+      else credits_owed_q <= credits_owed_q - COUNT_W'(home_credit) + COUNT_W'(home_req_valid);
     end
   end
 
@@ -376,7 +376,9 @@ module cha_rc_formal_top
   end
 
   assign snp_offer = (!home_snp_valid || home_snp_ready) && home_snp_go_i && recall_free
-      && owner_q[home_snp_line_i] && !recalling_q[home_snp_line_i] && !trk_busy(home_snp_trk_i);
+      && owner_q[home_snp_line_i] && !recalling_q[home_snp_line_i] && !trk_busy(
+      home_snp_trk_i
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -408,13 +410,13 @@ module cha_rc_formal_top
       home_rsp_in_valid <= 1'b0;
       home_rsp_in <= '0;
     end else if (rsp_offer && !(rsp_datareq && trk_busy(home_rsp_trk_i))) begin
-      home_rsp_in_valid <= 1'b1;
+      home_rsp_in_valid  <= 1'b1;
       home_rsp_in.opcode <= rsp_datareq ? RSP_COMP_DATAREQ : RSP_COMP;
       home_rsp_in.txn_id <= slot_txn_q[home_rsp_slot_i];
       home_rsp_in.trk_id <= home_rsp_trk_i;
-      home_rsp_in.grant <= GRANT_NONE;
-      home_rsp_in.error <= 1'b0;
-      home_rsp_in.epoch <= home_epoch;
+      home_rsp_in.grant  <= GRANT_NONE;
+      home_rsp_in.error  <= 1'b0;
+      home_rsp_in.epoch  <= home_epoch;
     end else if (rsp_in_take) begin
       home_rsp_in_valid <= 1'b0;
     end
@@ -429,7 +431,9 @@ module cha_rc_formal_top
   assign dat_first = dat_free && home_dat_go_i && !grant_half_q
       && !(dat_in_take && !home_dat_in.beat) && slot_open_q[home_dat_slot_i]
       && slot_read_q[home_dat_slot_i] && !slot_granting_q[home_dat_slot_i]
-      && !trk_busy(home_dat_trk_i);
+      && !trk_busy(
+      home_dat_trk_i
+  );
   assign dat_second = dat_free && home_dat_go_i
       && (grant_half_q || (dat_in_take && !home_dat_in.beat));
 
@@ -481,7 +485,7 @@ module cha_rc_formal_top
     for (int r = 0; r < RECALLS; r++) begin
       if (recall_taken_q[r] && !recall_answered_q[r] && recall_trk_q[r] == home_rsp_out.trk_id) begin
         answer_match = 1'b1;
-        answer_slot = r[$bits(answer_slot)-1:0];
+        answer_slot  = r[$bits(answer_slot)-1:0];
       end
       if (recall_taken_q[r] && recall_trk_q[r] == home_dat_out.trk_id
           && !recall_beats_q[r][home_dat_out.beat]) begin
@@ -491,7 +495,7 @@ module cha_rc_formal_top
       if (recall_taken_q[r] && !recall_served_q[r]
           && recall_trk_q[r] == u_rc.pipe_home_answer.trk_id) begin
         pipe_answer_match = 1'b1;
-        pipe_answer_slot = r[$bits(pipe_answer_slot)-1:0];
+        pipe_answer_slot  = r[$bits(pipe_answer_slot)-1:0];
       end
     end
     beat_writeback = 1'b0;
@@ -510,7 +514,7 @@ module cha_rc_formal_top
     for (int a = ACKS - 1; a >= 0; a--) begin
       if (ack_owed_q[a] && ack_trk_q[a] == home_rsp_out.trk_id) begin
         ack_match = 1'b1;
-        ack_slot = a[$bits(ack_slot)-1:0];
+        ack_slot  = a[$bits(ack_slot)-1:0];
       end
       if (!ack_owed_q[a]) begin
         ack_free = 1'b1;
@@ -542,7 +546,9 @@ module cha_rc_formal_top
     for (int r = 0; r < RECALLS; r++) begin
       if (RECALL_BOUND != 0 && recall_taken_q[r] && !recall_answered_q[r]
           && recall_age_q[r] >= AGE_W'(RECALL_BOUND)
-          && !(recall_answer && answer_match && answer_slot == r[$bits(answer_slot)-1:0]))
+          && !(recall_answer && answer_match && answer_slot == r[$bits(
+              answer_slot
+          )-1:0]))
         recall_prompt_ok = 1'b0;
     end
 
@@ -554,9 +560,9 @@ module cha_rc_formal_top
 
     credit_ok = !home_req_valid || credits_now != '0;
 
-    port_known_ok = !home_req_valid || (txn_known(home_req.txn_id) && !slot_open_q[req_slot]
-        && (home_req.opcode == OP_READ_OWN) == !home_req.txn_id[RC_TXN_TABLE_BIT]
-        && home_req.addr[ADDR_W-1:OFFSET_W+3] == '0);
+    port_known_ok = !home_req_valid ||
+        (txn_known(home_req.txn_id) && !slot_open_q[req_slot] && (home_req.opcode == OP_READ_OWN) ==
+         !home_req.txn_id[RC_TXN_TABLE_BIT] && home_req.addr[ADDR_W-1:OFFSET_W+3] == '0);
     if (rsp_out_take && home_rsp_out.opcode == RSP_ACK && !ack_match) port_known_ok = 1'b0;
   end
 
@@ -625,9 +631,9 @@ module cha_rc_formal_top
     end else begin
       // Accelerator requests and responses
       if (acc_req_take) begin
-        tag_open_q[acc_req.tag] <= 1'b1;
-        tag_store_q[acc_req.tag] <= acc_req.opcode == ACC_STORE;
-        tag_line_q[acc_req.tag] <= addr_index(acc_req.addr);
+        tag_open_q[acc_req.tag]   <= 1'b1;
+        tag_store_q[acc_req.tag]  <= acc_req.opcode == ACC_STORE;
+        tag_line_q[acc_req.tag]   <= addr_index(acc_req.addr);
         tag_writes_q[acc_req.tag] <= acc_req.opcode == ACC_STORE && acc_req.byte_en != '0;
       end
       if (acc_rsp_take) begin
@@ -720,7 +726,7 @@ module cha_rc_formal_top
       end
       if (snp_take) begin
         recall_taken_q[snp_slot_q] <= 1'b1;
-        recall_age_q[snp_slot_q] <= AGE_W'(1);
+        recall_age_q[snp_slot_q]   <= AGE_W'(1);
       end
 
       // The pipeline's answer ends the cache's hold on the line
