@@ -859,8 +859,8 @@ writeback with ``RSP_COMP_DATAREQ`` while the cache owns the line in its view an
 with a stale ``RSP_COMP`` otherwise, and completes an evict with ``RSP_COMP``,
 in any order and after any delay. It recalls only a line the cache owns in its
 view, which starts with the acknowledge of the grant, one recall of a line at a
-time and at most two recalls at once. It serves no writeback or evict of a line
-while it recalls that line. Tracker numbers are free 8-bit values that are unique
+time and at most two recalls at once. It serves no writeback, evict or read-own of a
+line while it recalls that line. Tracker numbers are free 8-bit values that are unique
 among the grants, recalls and data requests still open. Every message it offers
 is held until the cache takes it, and it takes the cache's answers and data when
 it likes, or at once in the recall bound proofs. The home never changes the

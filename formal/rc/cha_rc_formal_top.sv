@@ -422,7 +422,8 @@ module cha_rc_formal_top
     end
   end
 
-  // Grant offer: beat 0 of an open read-own, or beat 1 of the grant under way
+  // Grant offer: beat 0 of an open read-own once any recall of its line has ended, or beat 1
+  // of the grant under way
   logic dat_free;
   logic dat_first;
   logic dat_second;
@@ -431,6 +432,7 @@ module cha_rc_formal_top
   assign dat_first = dat_free && home_dat_go_i && !grant_half_q
       && !(dat_in_take && !home_dat_in.beat) && slot_open_q[home_dat_slot_i]
       && slot_read_q[home_dat_slot_i] && !slot_granting_q[home_dat_slot_i]
+      && !recalling_q[slot_line_q[home_dat_slot_i]]
       && !trk_busy(
       home_dat_trk_i
   );
