@@ -925,9 +925,21 @@ scoreboard at the end of each test.
 Proofs
 ~~~~~~
 
-A depth of ``d`` checks cycles 0 to ``d - 1`` including the two reset cycles.
-The run times are wall times on the shared 8-core machine with three proofs at a
-time.
+A depth of ``d`` checks cycles 0 to ``d - 1`` including the two reset cycles,
+and each bounded proof is one cycle deeper than the cycle in which its reach
+proof completes the round trip. The run times are wall times on the shared 8-core
+machine, loaded by other work, with three proofs at a time. ``make formal`` runs
+``rc_safety`` only, in about 3 minutes, and every other proof of the cache is in
+the deep set, because each takes longer than the 4 minutes that the cache has in
+``make formal``.
+
+The three safety proofs of the deep set do not finish. Each cycle beyond 28 at
+least doubles the solver's time, so none reached the cycle of its round trip within
+the time given, and the four properties stand unproved beyond the cycles
+listed. These runs used an earlier environment in which the home could also
+grant a read-own while it recalled the line. That environment allows every run
+of the present one, so its cycles without a failure hold for the present one.
+The reach proofs were run with the present environment.
 
 .. list-table::
    :header-rows: 1
@@ -937,13 +949,44 @@ time.
      - Environment and method
      - Depth
      - Result and run time
-RESULTS_TABLE
+   * - ``rc_safety``
+     - free home, enable in any cycle, fabric clock tied, bounded model check (Yices)
+     - 36
+     - fails in cycle 21 (see Findings), 181 s; in ``known_issues.list``
+   * - ``rc_safety_reach`` (deep)
+     - environment of ``rc_safety``, cover (Yices)
+     - 40
+     - pass: filled in cycle 21, recalled with data in 31, round trip in 35; 777 s
+   * - ``rc_safety_started`` (deep)
+     - as ``rc_safety``, the home enables in the first cycle and the accelerator starts 4 cycles later, bounded model check (ABC ``bmc3``)
+     - 37
+     - undecided: cycles 0 to 30 checked without a failure, stopped by hand after 12 minutes; in ``known_issues.list``
+   * - ``rc_safety_started_reach`` (deep)
+     - environment of ``rc_safety_started``, cover (Yices)
+     - 40
+     - STARTED_REACH
+   * - ``rc_recall_bound`` (deep)
+     - as ``rc_safety_started``, one recall at a time, the home takes every answer at once, 12-cycle bound, bounded model check (ABC ``bmc3``)
+     - 37
+     - undecided: cycles 0 to 31 checked without a failure, stopped by hand after 785 s; in ``known_issues.list``
+   * - ``rc_recall_bound_reach`` (deep)
+     - environment of ``rc_recall_bound``, cover (Yices)
+     - 40
+     - pass: filled in cycle 21, recalled with data in 31, round trip in 36; 368 s
+   * - ``rc_core_safety`` (deep)
+     - as ``rc_safety_started`` below the crossing, bounded model check (ABC ``bmc3``)
+     - 32
+     - undecided: cycles 0 to 22 checked without a failure, stopped by hand after 762 s; in ``known_issues.list``
+   * - ``rc_core_safety_reach`` (deep)
+     - environment of ``rc_core_safety``, cover (Yices)
+     - 36
+     - pass: filled in cycle 16, recalled with data in 26, round trip in 31; 762 s
 
 Findings
 ~~~~~~~~
 
-``rc_safety`` fails in cycle 21 on ``a_read_own`` and ``a_port_known``, and the
-fault is in the RTL. A request that the pipeline takes in the cycles around the
+``rc_safety`` fails in cycle 21 on ``a_port_known``, and in an earlier run of the
+same environment also on ``a_read_own``. The fault is in the RTL. A request that the pipeline takes in the cycles around the
 abort of an epoch change starts a miss entry that the abort then ends, but the
 entry's read-own still leaves, and the entry can be taken again for the same line:
 

@@ -13,7 +13,7 @@
 
 [options]
 mode bmc
-depth 30
+depth 32
 timeout 1800
 multiclock off
 

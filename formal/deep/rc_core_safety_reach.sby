@@ -6,7 +6,7 @@
 
 [options]
 mode cover
-depth 30
+depth 36
 timeout 1800
 multiclock off
 

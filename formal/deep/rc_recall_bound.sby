@@ -7,7 +7,7 @@
 
 [options]
 mode bmc
-depth 35
+depth 37
 timeout 1800
 multiclock off
 

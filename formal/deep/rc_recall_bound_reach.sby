@@ -6,7 +6,7 @@
 
 [options]
 mode cover
-depth 35
+depth 40
 timeout 1800
 multiclock off
 

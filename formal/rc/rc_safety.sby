@@ -11,7 +11,7 @@
 
 [options]
 mode bmc
-depth 35
+depth 36
 timeout 900
 multiclock off
 

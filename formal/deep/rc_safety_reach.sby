@@ -1,12 +1,12 @@
 # Reach of the free safety depth
 #
 # Cover points in the environment of rc_safety.sby: a line filled, stored, recalled with
-# its data and filled again. Each must be reached within the depth of rc_safety.sby.
+# its data and filled again. Each must be reached within the depth of rc_safety.sby in the continuous-integration set.
 
 [options]
 mode cover
-depth 35
-timeout 900
+depth 40
+timeout 1800
 multiclock off
 
 [engines]
