@@ -929,7 +929,7 @@ A depth of ``d`` checks cycles 0 to ``d - 1`` including the two reset cycles,
 and each bounded proof is one cycle deeper than the cycle in which its reach
 proof completes the round trip. The run times are wall times on the shared 8-core
 machine, loaded by other work, with three proofs at a time. ``make formal`` runs
-``rc_safety`` only, in about 3 minutes, and every other proof of the cache is in
+``rc_safety`` only, which took 64 s and 181 s in two runs, and every other proof of the cache is in
 the deep set, because each takes longer than the 4 minutes that the cache has in
 ``make formal``.
 
@@ -952,7 +952,7 @@ The reach proofs were run with the present environment.
    * - ``rc_safety``
      - free home, enable in any cycle, fabric clock tied, bounded model check (Yices)
      - 36
-     - fails in cycle 21 (see Findings), 181 s; in ``known_issues.list``
+     - fails in cycle 21 (see Findings), 64 s; in ``known_issues.list``
    * - ``rc_safety_reach`` (deep)
      - environment of ``rc_safety``, cover (Yices)
      - 40
@@ -964,7 +964,7 @@ The reach proofs were run with the present environment.
    * - ``rc_safety_started_reach`` (deep)
      - environment of ``rc_safety_started``, cover (Yices)
      - 40
-     - STARTED_REACH
+     - pass: filled in cycle 21, recalled with data in 31, round trip in 36; 408 s
    * - ``rc_recall_bound`` (deep)
      - as ``rc_safety_started``, one recall at a time, the home takes every answer at once, 12-cycle bound, bounded model check (ABC ``bmc3``)
      - 37
