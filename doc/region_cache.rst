@@ -324,7 +324,10 @@ answer is logged as ``RC_ERR_ANSWER`` and counted in ``ERROR_ANSWERS``.
 A response or data beat that no entry of the cache expects (its ``txn_id``
 names an entry that is free or does not wait for that message) is taken,
 dropped, logged as ``RC_ERR_UNEXP_RSP`` or ``RC_ERR_UNEXP_DATA``, and changes
-nothing else.
+nothing else. The one exception is an ``RSP_COMP_DATAREQ`` for an evict. It is
+logged as unexpected and answered with two beats whose poison bits are all
+set, as a writeback's data would be, so that a home that asks for data is not
+left waiting.
 
 Order on one line
 -----------------
@@ -373,15 +376,25 @@ aborts home ``h``:
 * every line of home ``h``'s quarter of the sets becomes Invalid, dirty or not,
   so its data is lost;
 * the recalls of home ``h`` queued in the cache are dropped unanswered, and the
-  credit count of home ``h`` is zero.
+  credit count of home ``h`` is zero;
+* a response or data beat presented to home ``h`` and not yet taken is
+  withdrawn in the cycle after the abort, since the home has discarded the
+  transactions of its old epoch. This is the one case in which a valid of the
+  cache falls without a transfer.
 
 An operation of home ``h`` already in the pipeline when the abort comes still
 sends its response to the accelerator, with the data it read, but sends
 nothing more to the home.
 
-``HOME_STATUS.ABORT_BUSY[h]`` reads 1 from the abort until every request of
-home ``h`` that was in the cache has had its response, and ``IRQ_STATUS`` bit
-``4 + h`` is then set. This happens at every abort, the epoch change of an
+A request of home ``h`` that waits for a free miss entry when the abort comes
+is not ended by it. It takes an entry after the abort and sends its read-own in
+the new epoch, which is acknowledged as usual.
+
+``HOME_STATUS.ABORT_BUSY[h]`` reads 1 from the abort until every request that
+the abort ended has had its error response, and ``IRQ_STATUS`` bit ``4 + h`` is
+then set. Requests parked when the abort comes are not counted, because they
+take entries after the abort and wait on the home. An error answer with no abort
+sets neither bit. This happens at every abort, the epoch change of an
 enable included. An abort that ended at least one entry also logs
 ``RC_ERR_ABORT``. A message that home ``h`` still sends for an entry that
 the abort ended is unexpected (see Completions). In the reload sequence below

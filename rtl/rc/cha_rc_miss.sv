@@ -38,14 +38,17 @@ module cha_rc_miss
     output logic             miss_pipe_cam_miss_s1_o,
     output cha_rc_miss_idx_t miss_pipe_cam_entry_s1_o,
     output logic             miss_pipe_park_hit_s1_o,
+    output logic             miss_pipe_error_hit_s1_o,
     output logic             miss_pipe_parked_s1_o,
     output logic             miss_pipe_free_s1_o,
     input  cha_rc_miss_idx_t pipe_miss_entry_s1_i,
     output logic             miss_pipe_entry_replay_s1_o,
+    output logic             miss_pipe_entry_aborted_s1_o,
 
     // S1 update
-    input cha_rc_miss_update_t pipe_miss_update_s1_i,
-    input cha_rc_home_t        pipe_miss_abort_home_s1_i,
+    input cha_rc_miss_update_t                pipe_miss_update_s1_i,
+    input cha_rc_home_t                       pipe_miss_abort_home_s1_i,
+    input logic                [RC_HOMES-1:0] pipe_miss_abort_wait_i,
 
     // Writeback table
     input  logic                         wb_pipe_lookup_hit_i,
@@ -68,13 +71,14 @@ module cha_rc_miss
     output logic             [RC_HOMES-1:0]               miss_home_ack_valid_o,
     input  logic             [RC_HOMES-1:0]               home_miss_ack_ready_i,
     output logic             [RC_HOMES-1:0][TXN_ID_W-1:0] miss_home_ack_trk_o,
+    output logic             [RC_HOMES-1:0]               miss_home_busy_o,
 
     // Timeouts, errors and status
     input  logic                           regs_all_timeout_tick_i,
     output logic            [RC_HOMES-1:0] miss_regs_err_valid_o,
     output cha_rc_err_rec_t [RC_HOMES-1:0] miss_regs_err_rec_o,
     output cha_rc_events_t                 miss_regs_events_o,
-    output logic            [RC_HOMES-1:0] miss_pipe_error_busy_o
+    output logic            [RC_HOMES-1:0] miss_pipe_abort_busy_o
 );
 
   localparam int unsigned AGE_W = 2;
@@ -90,6 +94,7 @@ module cha_rc_miss
   logic               [RC_MISS-1:0]               sent_q;
   logic               [RC_MISS-1:0][   BEATS-1:0] beats_q;
   logic               [RC_MISS-1:0]               error_q;
+  logic               [RC_MISS-1:0]               aborted_q;
   logic               [RC_MISS-1:0][TXN_ID_W-1:0] trk_q;
   logic               [RC_MISS-1:0]               ack_pending_q;
   logic               [RC_MISS-1:0]               fill_picked_q;
@@ -310,9 +315,22 @@ module cha_rc_miss
   end
 
   assign miss_pipe_cam_hit_s1_o = (cam_match != '0);
+
+  // Find an entry of the line still draining error responses
+  // A request of that line must not take a new entry ahead of those waiters, so the pipeline
+  // parks it, and its retry waits until the entry has freed.
+  always_comb begin
+    miss_pipe_error_hit_s1_o = 1'b0;
+    for (int unsigned e = 0; e < RC_MISS; e++) begin
+      if (valid_q[e] && (kind_q[e] == ENTRY_ERROR) && (line_q[e] == pipe_miss_lookup_line_s1_i))
+        miss_pipe_error_hit_s1_o = 1'b1;
+    end
+  end
+
   assign miss_pipe_cam_miss_s1_o = ((cam_match & is_miss) != '0);
   assign miss_pipe_entry_replay_s1_o = valid_q[pipe_miss_entry_s1_i]
       && (kind_q[pipe_miss_entry_s1_i] == ENTRY_REPLAY);
+  assign miss_pipe_entry_aborted_s1_o = aborted_q[pipe_miss_entry_s1_i];
 
   // Reserve a writeback entry at allocation, or later when none is free
   logic start_miss;
@@ -357,6 +375,9 @@ module cha_rc_miss
   end
 
   // Offer read-owns and acknowledges, held steady once shown
+  // Both stop from the home's abort until the pipeline applies it here. The home's credits come
+  // back in that window, and a read-own or acknowledge sent then would be in the new epoch for an
+  // entry that the abort is about to end.
   logic [RC_HOMES-1:0] offer_lock_q;
   cha_rc_miss_idx_t [RC_HOMES-1:0] offer_entry_q;
   logic [RC_HOMES-1:0] ack_lock_q;
@@ -386,10 +407,10 @@ module cha_rc_miss
       end
       if (offer_lock_q[h]) offer_entry[h] = offer_entry_q[h];
       if (ack_lock_q[h]) ack_entry[h] = ack_entry_q[h];
-      miss_home_req_valid_o[h] = offer_lock_q[h] || offer_any[h];
+      miss_home_req_valid_o[h] = (offer_lock_q[h] || offer_any[h]) && !pipe_miss_abort_wait_i[h];
       miss_home_req_o[h].entry = offer_entry[h];
       miss_home_req_o[h].line  = line_q[offer_entry[h]];
-      miss_home_ack_valid_o[h] = ack_lock_q[h] || ack_any[h];
+      miss_home_ack_valid_o[h] = (ack_lock_q[h] || ack_any[h]) && !pipe_miss_abort_wait_i[h];
       miss_home_ack_trk_o[h]   = trk_q[ack_entry[h]];
     end
   end
@@ -419,6 +440,17 @@ module cha_rc_miss
           ack_entry_q[h] <= ack_entry[h];
         end
       end
+    end
+  end
+
+  // Mark the homes with entries that an abort would end
+  // An entry already draining error responses does not count, because an earlier abort or an
+  // error answer ended it.
+  always_comb begin
+    miss_home_busy_o = '0;
+    for (int unsigned e = 0; e < RC_MISS; e++) begin
+      if (valid_q[e] && (kind_q[e] != ENTRY_ERROR))
+        miss_home_busy_o[home_index(entry_home[e])] = 1'b1;
     end
   end
 
@@ -455,6 +487,7 @@ module cha_rc_miss
       sent_q <= '0;
       beats_q <= '0;
       error_q <= '0;
+      aborted_q <= '0;
       trk_q <= '0;
       ack_pending_q <= '0;
       fill_picked_q <= '0;
@@ -573,6 +606,7 @@ module cha_rc_miss
           sent_q[e] <= 1'b0;
           beats_q[e] <= '0;
           error_q[e] <= 1'b0;
+          aborted_q[e] <= 1'b0;
           fill_picked_q[e] <= 1'b0;
           cursor_valid_q[e] <= 1'b0;
           age_q[e] <= '0;
@@ -585,6 +619,7 @@ module cha_rc_miss
         // End every entry of an aborted home with error responses
         if (abort_hit[e]) begin
           kind_q[e] <= ENTRY_ERROR;
+          aborted_q[e] <= 1'b1;
           if (kind_q[e] == ENTRY_DONE) valid_q[e] <= 1'b0;
           ack_pending_q[e] <= 1'b0;
           reserved_q[e] <= 1'b0;
@@ -674,10 +709,10 @@ module cha_rc_miss
     events.error_answers = RC_EVENT_W'(beat_error_done);
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
       if (timeout_report[h]) events.timeouts = events.timeouts + 1'b1;
-      miss_pipe_error_busy_o[h] = 1'b0;
+      miss_pipe_abort_busy_o[h] = 1'b0;
       for (int unsigned e = 0; e < RC_MISS; e++) begin
-        if (valid_q[e] && (kind_q[e] == ENTRY_ERROR) && (entry_home[e] == cha_rc_home_t'(h)))
-          miss_pipe_error_busy_o[h] = 1'b1;
+        if (valid_q[e] && aborted_q[e] && (entry_home[e] == cha_rc_home_t'(h)))
+          miss_pipe_abort_busy_o[h] = 1'b1;
       end
     end
   end
