@@ -971,7 +971,7 @@ A depth of ``d`` checks cycles 0 to ``d - 1`` including the two reset cycles,
 and each bounded proof is one cycle deeper than the cycle in which its reach
 proof completes the round trip. The run times are wall times on the shared 8-core
 machine, loaded by other work, with three proofs at a time. ``make formal`` runs
-``rc_safety`` only, which took 64 s and 181 s in two runs, and every other proof of the cache is in
+``rc_safety`` only, which stops at its 240 s limit, and every other proof of the cache is in
 the deep set, because each takes longer than the 4 minutes that the cache has in
 ``make formal``.
 
@@ -994,7 +994,7 @@ The reach proofs were run with the present environment.
    * - ``rc_safety``
      - free home, enable in any cycle, fabric clock tied, bounded model check (Yices)
      - 36
-     - fails in cycle 21 (see Findings), 64 s; in ``known_issues.list``
+     - undecided: cycles 0 to 28 checked without a failure at the 240 s limit; failed in cycle 21 on the earlier RTL (see Findings); in ``known_issues.list``
    * - ``rc_safety_reach`` (deep)
      - environment of ``rc_safety``, cover (Yices)
      - 40
@@ -1027,10 +1027,12 @@ The reach proofs were run with the present environment.
 Findings
 ~~~~~~~~
 
-``rc_safety`` fails in cycle 21 on ``a_port_known``, and in an earlier run of the
-same environment also on ``a_read_own``. The fault is in the RTL. A request that the pipeline takes in the cycles around the
-abort of an epoch change starts a miss entry that the abort then ends, but the
-entry's read-own still leaves, and the entry can be taken again for the same line:
+``rc_safety`` failed in cycle 21 on ``a_port_known``, and in an earlier run of
+the same environment also on ``a_read_own``, on the RTL before the abort was
+changed to hold read-owns and acknowledges until it reaches the miss table. A
+request that the pipeline took in the cycles around the abort of an epoch change
+started a miss entry that the abort then ended, but the entry's read-own still
+left, and the entry could be taken again for the same line:
 
 * Stimulus: the accelerator sends loads of line 6 (address ``0x180``) with
   tags 0 and 1, taken in cycles 10 and 12. The home enables the port (epoch 0 to
@@ -1044,8 +1046,12 @@ entry's read-own still leaves, and the entry can be taken again for the same lin
   line 6 with ``txn_id`` 0 in cycle 20, while the home is answering the first,
   and the new entry takes the first read-own's answer.
 
-The proof is kept and listed in ``formal/rc/known_issues.list``. The same fault
-appears in the core environment within 11 cycles when the accelerator may send
+With the present RTL, ``rc_safety`` checks cycles 0 to 28 without a failure
+and is still undecided at its 240 s limit, so it stays in
+``formal/rc/known_issues.list``.
+
+The same fault
+appeared in the core environment within 11 cycles when the accelerator may send
 in the cycle of the enable, so the core proofs and ``rc_safety_started`` let the
 accelerator start 4 cycles after the enable, as in the normal start, and check
 everything else behind it. The abort of a later epoch change or of the register

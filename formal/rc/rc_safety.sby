@@ -12,7 +12,7 @@
 [options]
 mode bmc
 depth 36
-timeout 900
+timeout 240
 multiclock off
 
 [engines]
