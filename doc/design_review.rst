@@ -515,3 +515,39 @@ the region cache's list (``make rc-sim``), the system tests in the system list
      - serious
      - 16 entries in each direction.
      - ``rc_hit_rate`` (one response a cycle at equal clocks), the crossing's unit testbench (``cha_rc_cdc_tb``)
+
+Review of the region cache as built
+-----------------------------------
+
+The cache's RTL departs from its plan in a few points (a fill also completes the
+load behind its oldest waiter, reservations taken after allocation, a replay
+that misses again reusing its entry, requests waiting in S1 for a victim still
+in S2 or S3, error entries, a parked list for requests that find no free entry,
+registered requests and responses at the home ports). A reviewer who had not
+written them read the requirements, the plan, the specification and the
+microarchitecture and worked cases through these points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - AB1
+     - An entry leaves the line lookup in the cycle its second error beat arrives, and its error responses take priority only from the next cycle. A new request to the line picked in that cycle takes a new entry, and its answer can overtake the older waiters of the line.
+     - minor
+     - A request whose line has an entry still sending error responses parks, and error responses go ahead of retries, so it runs after the old waiters.
+     - ``rc_error_answer_order`` (fails on the RTL before the fix)
+   * - AB2
+     - An error answer without an abort raised ``ABORT_BUSY`` and the abort-done interrupt, because the busy level counted every entry in the error state.
+     - minor
+     - Each entry carries an aborted flag, and only entries ended by an abort count.
+     - ``rc_error_answer_no_abort`` (fails on the RTL before the fix)
+   * - AB3
+     - The specification kept ``ABORT_BUSY`` up until every request of the home had its response, which parked requests served in the new epoch may never get.
+     - minor
+     - The specification counts only the requests that the abort ended.
+     - ``rc_abort_waiting_for_entry``, ``rc_abort_cmd``
