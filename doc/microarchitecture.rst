@@ -362,6 +362,41 @@ region failed before answering. The tracker drives ``trk_snp_wait_valid[trk]`` a
 (write data, acknowledge), and the engine runs the programmed timeout for every
 entry that waits on a region, expiring with ``snp_rcm_expire[region]``.
 
+Answers at a failure
+~~~~~~~~~~~~~~~~~~~~
+
+The ingress decides the isolation gate of a region's answers and data beats in
+the cycle in which the port takes them, and the result travels with the message
+in its holding register. A message taken in the cycle before the expiry
+therefore goes on after the region has failed, while one taken in the expiry
+cycle or later is dropped at the holding register and counted in
+``DROP_ISOLATED``. ``ing_region_held[region]`` is high while an answer or beat of
+the region that passed the gate still waits in a holding register.
+
+A message that passed the gate can still be on its way when the region fails. It
+may wait for the response or beat arbitration, and a beat then passes the write
+register, the inbound FIFO of the data buffer and the beat report before the
+engine sees it. The engine therefore declares a recall of a failed region lost
+only after ``FAIL_GRACE`` (8) cycles of the failure in which
+``ing_region_held[region]`` is low, and until then it still matches the region's
+answers. A recall whose answer and beats were all taken before the expiry
+completes normally, with its data kept and unpoisoned. A recall that misses a
+message is declared lost after its taken beats have been written, so the poison
+that ``snp_trk_lost`` raises on the slot comes after every inbound write and
+covers the whole line. Without the grace, a beat written in the cycle of the
+poison would clear the poison of the words it writes. The tracker's grace for
+requester data and acknowledges has the same length and also waits while
+``ing_region_held`` is high.
+
+From a holding register, an answer reaches the engine in 1 cycle and a beat in 3
+when the data buffer takes it at once, so the grace leaves room for short stalls
+of the inbound FIFO. A recall that was never answered is declared lost 8 cycles
+after the expiry, which delays the lost-line copy and the scrub by as much. With
+``TIMEOUT`` at 300, ``make sim TEST=timeout_recall_beats SEED=1`` finds the expiry
+306 cycles after the recall is presented: an answer and beats taken up to cycle
+305 complete the recall, and a beat taken in cycle 306 is dropped and the line is
+lost.
+
 Tracker, memory interface and data buffer
 -----------------------------------------
 

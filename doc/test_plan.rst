@@ -109,6 +109,10 @@ Use cases
      - ``case_timeout_late_writeback``
      - The region's writeback data is sent in each cycle from 4 before to 4 after the expiry. Each run ends either with the data taken and no failure, or with the data dropped, counted and the line poisoned.
      - listed
+   * -
+     - ``timeout_recall_beats``
+     - A recall of a dirty region line with ``TIMEOUT`` at 300 is answered after 288 to 316 cycles, so its answer and beats reach the port from 17 cycles before to 12 after the expiry. When the answer and both beats are taken before the expiry cycle, the recall completes with its data unpoisoned. When any of them comes in the expiry cycle or later, that message is dropped and counted and the line is poisoned whole.
+     - listed
    * - 4. The snoop filter overflows
      - ``filter_overflow``
      - Random traffic from the host and all regions on 96 lines in two sets, three times what those sets hold, so nearly every allocation makes a victim. Coherence and data are checked.

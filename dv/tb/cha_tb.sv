@@ -737,6 +737,7 @@ module cha_tb;
   `include "cha_tb_cases.svh"
   `include "cha_tb_tests_coverage.svh"
   `include "cha_tb_tests_dbuf.svh"
+  `include "cha_tb_tests_late.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection, watchdog and verdict
@@ -814,6 +815,7 @@ module cha_tb;
       "fail_behind_full_alloc_fifo": test_fail_behind_full_alloc_fifo();
       "victim_start_queue_full": test_victim_start_queue_full();
       "victim_bound_worst": test_victim_bound_worst();
+      "timeout_recall_beats": test_timeout_recall_beats();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));

@@ -22,6 +22,7 @@ module cha_ingress
     input  logic              [  NUM_REGIONS-1:0]                   rcm_ing_credit_refill_i,
     input  logic                                                    sf_ing_init_done_i,
     output logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle_o,
+    output logic              [  NUM_REGIONS-1:0]                   ing_region_held_o,
     output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
     output logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
     output logic              [  NUM_REGIONS-1:0]                   ing_reg_credit_drop_o,
@@ -84,6 +85,7 @@ module cha_ingress
 
   // Response holding registers and output
   logic         [   NUM_PORTS-1:0]               rsp_hold_valid_q;
+  logic         [ NUM_REGIONS-1:0]               rsp_hold_passed_q;
   cha_rsp_t     [   NUM_PORTS-1:0]               rsp_hold_q;
   logic         [   NUM_PORTS-1:0]               rsp_hold_pop;
   logic         [   NUM_PORTS-1:0]               rsp_take;
@@ -103,6 +105,7 @@ module cha_ingress
 
   // Data holding registers and the two beat streams
   logic         [   NUM_PORTS-1:0]               dat_hold_valid_q;
+  logic         [ NUM_REGIONS-1:0]               dat_hold_passed_q;
   cha_dat_t     [   NUM_PORTS-1:0]               dat_hold_q;
   logic         [   NUM_PORTS-1:0]               dat_hold_pop;
   logic         [   NUM_PORTS-1:0]               dat_take;
@@ -221,6 +224,12 @@ module cha_ingress
         && !(req_valid_c2_q && (req_c2_q.port == cha_port_t'(region)));
   end
 
+  // Flag answers and beats that passed the gate and still wait in a holding register
+  for (genvar region = 0; region < NUM_REGIONS; region++) begin : g_held
+    assign ing_region_held_o[region] = (rsp_hold_valid_q[region] && rsp_hold_passed_q[region])
+        || (dat_hold_valid_q[region] && dat_hold_passed_q[region]);
+  end
+
   assign src_error[HOST_PORT] = check_request(
       src_req[HOST_PORT].opcode, src_req[HOST_PORT].addr[ADDR_W-1:OFFSET_W], 1'b1, instance_id_i, '0
   );
@@ -287,10 +296,20 @@ module cha_ingress
   assign ing_trk_req_c2_o = req_c2_q;
 
   // Gate and range-check each held response
+  // The gate is decided in the cycle the port takes the response and travels with it, so a
+  // response taken before the region failed still goes on after the failure.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rsp_port
     if (port < NUM_REGIONS) begin : g_region
-      assign rsp_isolated_drop[port] = rsp_hold_valid_q[port] && !region_gate_open[port];
-      assign rsp_stale_drop[port] = rsp_hold_valid_q[port] && region_gate_open[port]
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rsp_hold_passed_q[port] <= 1'b0;
+        end else if (rsp_take[port] || rsp_hold_pop[port]) begin
+          rsp_hold_passed_q[port] <= rsp_take[port] && region_gate_open[port];
+        end
+      end
+
+      assign rsp_isolated_drop[port] = rsp_hold_valid_q[port] && !rsp_hold_passed_q[port];
+      assign rsp_stale_drop[port] = rsp_hold_valid_q[port] && rsp_hold_passed_q[port]
           && (rsp_hold_q[port].epoch != rcm_ing_epoch_i[port]);
     end else begin : g_host
       assign rsp_isolated_drop[port] = 1'b0;
@@ -372,9 +391,18 @@ module cha_ingress
         && ((trk_ing_dat_expect_i[slot] && (trk_ing_dat_port_i[slot] == cha_port_t'(port)))
         || (snp_ing_dat_expect_i[slot] && (snp_ing_dat_port_i[slot] == cha_port_t'(port))));
 
+    // Gate each beat at the port, as for responses
     if (port < NUM_REGIONS) begin : g_region
-      assign dat_isolated_drop[port] = dat_hold_valid_q[port] && !region_gate_open[port];
-      assign dat_stale_drop[port] = dat_hold_valid_q[port] && region_gate_open[port]
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dat_hold_passed_q[port] <= 1'b0;
+        end else if (dat_take[port] || dat_hold_pop[port]) begin
+          dat_hold_passed_q[port] <= dat_take[port] && region_gate_open[port];
+        end
+      end
+
+      assign dat_isolated_drop[port] = dat_hold_valid_q[port] && !dat_hold_passed_q[port];
+      assign dat_stale_drop[port] = dat_hold_valid_q[port] && dat_hold_passed_q[port]
           && (dat_hold_q[port].epoch != rcm_ing_epoch_i[port]);
     end else begin : g_host
       assign dat_isolated_drop[port] = 1'b0;

@@ -26,6 +26,7 @@ module cha_snoop_engine
     input  cha_region_state_e [ NUM_REGIONS-1:0] rcm_snp_state_i,
     input  logic              [   TIMEOUT_W-1:0] reg_snp_timeout_i,
     input  logic              [NUM_TRACKERS-1:0] trk_snp_alloc_i,
+    input  logic              [ NUM_REGIONS-1:0] ing_snp_held_i,
     output logic              [ NUM_REGIONS-1:0] snp_rcm_expire_o,
     output logic              [ NUM_REGIONS-1:0] snp_rcm_idle_o,
     output logic                                 snp_err_valid_o,
@@ -63,6 +64,40 @@ module cha_snoop_engine
 
   assign port_failed_any = (2 ** PORT_W)'(port_failed);
   assign port_ready_any  = (2 ** PORT_W)'(snp_trk_port_ready_o);
+
+  // Failure grace
+  // A recall of a failed region is declared lost only after FAIL_GRACE cycles in which no answer
+  // or beat of the region waits at the ingress past its gate. Messages the port took before the
+  // expiry then reach the recall and the data buffer first, and the slot is poisoned after them.
+  localparam int unsigned FAIL_GRACE = 8;
+  localparam int unsigned FAIL_AGE_W = $clog2(FAIL_GRACE + 1);
+
+  logic [NUM_REGIONS-1:0][FAIL_AGE_W-1:0] fail_age_q;
+  logic [NUM_REGIONS-1:0]                 region_grace_over;
+  logic [  2**PORT_W-1:0]                 port_lost_any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_age_q <= '0;
+    end else begin
+      for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+        if (!port_failed[region]) begin
+          fail_age_q[region] <= '0;
+        end else if (!ing_snp_held_i[region] && !region_grace_over[region]) begin
+          fail_age_q[region] <= fail_age_q[region] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      region_grace_over[region] = port_failed[region]
+          && (fail_age_q[region] == FAIL_AGE_W'(FAIL_GRACE));
+    end
+  end
+
+  assign port_lost_any = (2 ** PORT_W)'(region_grace_over);
 
   // Command intake
   logic cmd_port_ok;
@@ -157,7 +192,7 @@ module cha_snoop_engine
       end
     end
 
-    assign rsp_match[trk] = rsp_snoop && !rsp_from_failed
+    assign rsp_match[trk] = rsp_snoop
         && (ing_snp_rsp_q_i.trk == cha_trk_t'(trk))
         && out_valid_q[trk] && out_sent_q[trk]
         && (out_port_q[trk] == ing_snp_rsp_q_i.port) && !rsp_seen_q[trk];
@@ -166,7 +201,7 @@ module cha_snoop_engine
           && (dbuf_snp_beat_slot_q_i[bank] == cha_trk_t'(trk)) && out_valid_q[trk];
     end
     assign recall_out[trk] = out_valid_q[trk] && (out_port_q[trk] != cha_port_t'(HOST_PORT));
-    assign lost[trk] = recall_out[trk] && port_failed_any[out_port_q[trk]];
+    assign lost[trk] = recall_out[trk] && port_lost_any[out_port_q[trk]];
 
     always_comb begin
       seen_next = rsp_seen_q[trk] || rsp_match[trk];

@@ -155,6 +155,7 @@ module cha_top
   cha_dbuf_wr_t [BEATS-1:0] ing_dbuf_wr_q;
   logic              dbuf_ing_wr_ready_q;
   logic [NUM_REGIONS-1:0] ing_rcm_idle;
+  logic [NUM_REGIONS-1:0] ing_region_held;
   logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
   logic [NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
   logic [NUM_REGIONS-1:0]                   ing_reg_credit_drop;
@@ -281,6 +282,7 @@ module cha_top
     .rcm_ing_credit_refill_i (rcm_credit_refill),
     .sf_ing_init_done_i      (sf_init_done),
     .ing_rcm_idle_o          (ing_rcm_idle),
+    .ing_region_held_o       (ing_region_held),
     .ing_reg_stale_drop_o    (ing_reg_stale_drop),
     .ing_reg_isolated_drop_o (ing_reg_isolated_drop),
     .ing_reg_credit_drop_o   (ing_reg_credit_drop),
@@ -337,6 +339,7 @@ module cha_top
     .snp_trk_done_i           (snp_trk_done),
     .snp_trk_dirty_i          (snp_trk_dirty),
     .snp_trk_lost_i           (snp_trk_lost),
+    .ing_trk_held_i           (ing_region_held),
     .trk_snp_wait_valid_o     (trk_snp_wait_valid),
     .trk_snp_wait_region_o    (trk_snp_wait_region),
     .trk_mem_rd_valid_o       (trk_mem_rd_valid),
@@ -413,6 +416,7 @@ module cha_top
     .rsp_snp_stall_i       (rsp_snp_stall),
     .reg_snp_timeout_i     (reg_timeout),
     .trk_snp_alloc_i       (trk_dbuf_clear),
+    .ing_snp_held_i        (ing_region_held),
     .snp_rcm_expire_o      (snp_rcm_expire),
     .snp_rcm_idle_o        (snp_rcm_idle),
     .snp_err_valid_o       (snp_err_valid),

@@ -44,6 +44,7 @@ module cha_tracker
   input  logic         [NUM_TRACKERS-1:0] snp_trk_done_i,
   input  logic         [NUM_TRACKERS-1:0] snp_trk_dirty_i,
   input  logic         [NUM_TRACKERS-1:0] snp_trk_lost_i,
+  input  logic         [ NUM_REGIONS-1:0] ing_trk_held_i,
   output logic         [NUM_TRACKERS-1:0] trk_snp_wait_valid_o,
   output cha_region_t  [NUM_TRACKERS-1:0] trk_snp_wait_region_o,
 
@@ -131,7 +132,8 @@ module cha_tracker
   end
 
   // Count the first cycles of a failure, in which answers already past the
-  // port may still reach the tracker
+  // port may still reach the tracker. The count waits while one of them is
+  // still held at the ingress.
   localparam int unsigned FAIL_GRACE = 8;
   localparam int unsigned FAIL_AGE_W = $clog2(FAIL_GRACE + 1);
 
@@ -145,7 +147,8 @@ module cha_tracker
       for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
         if (!rcm_trk_failed_i[region]) begin
           fail_age_q[region] <= '0;
-        end else if (fail_age_q[region] != FAIL_AGE_W'(FAIL_GRACE)) begin
+        end else if (!ing_trk_held_i[region] &&
+                     (fail_age_q[region] != FAIL_AGE_W'(FAIL_GRACE))) begin
           fail_age_q[region] <= fail_age_q[region] + 1'b1;
         end
       end

@@ -36,6 +36,7 @@ module cha_ingress_tb;
   logic              [  NUM_REGIONS-1:0]                   rcm_credit_refill;
   logic                                                    sf_init_done;
   logic              [  NUM_REGIONS-1:0]                   ing_rcm_idle;
+  logic              [  NUM_REGIONS-1:0]                   ing_region_held;
   logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop;
   logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop;
   logic              [  NUM_REGIONS-1:0]                   ing_reg_credit_drop;
@@ -78,6 +79,7 @@ module cha_ingress_tb;
       .rcm_ing_credit_refill_i(rcm_credit_refill),
       .sf_ing_init_done_i     (sf_init_done),
       .ing_rcm_idle_o         (ing_rcm_idle),
+      .ing_region_held_o      (ing_region_held),
       .ing_reg_stale_drop_o   (ing_reg_stale_drop),
       .ing_reg_isolated_drop_o(ing_reg_isolated_drop),
       .ing_reg_credit_drop_o  (ing_reg_credit_drop),

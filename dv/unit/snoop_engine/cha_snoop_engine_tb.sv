@@ -38,6 +38,7 @@ module cha_snoop_engine_tb;
   cha_region_state_e [ NUM_REGIONS-1:0] rcm_snp_state;
   logic              [   TIMEOUT_W-1:0] reg_snp_timeout;
   logic              [NUM_TRACKERS-1:0] trk_snp_alloc;
+  logic              [ NUM_REGIONS-1:0] ing_snp_held;
   logic              [ NUM_REGIONS-1:0] snp_rcm_expire;
   logic              [ NUM_REGIONS-1:0] snp_rcm_idle;
   logic                                 snp_err_valid;
@@ -67,6 +68,7 @@ module cha_snoop_engine_tb;
       .rcm_snp_state_i        (rcm_snp_state),
       .reg_snp_timeout_i      (reg_snp_timeout),
       .trk_snp_alloc_i        (trk_snp_alloc),
+      .ing_snp_held_i         (ing_snp_held),
       .snp_rcm_expire_o       (snp_rcm_expire),
       .snp_rcm_idle_o         (snp_rcm_idle),
       .snp_err_valid_o        (snp_err_valid),
@@ -199,6 +201,7 @@ module cha_snoop_engine_tb;
     rcm_snp_state = '{default: REGION_ACTIVE};
     reg_snp_timeout = TIMEOUT_W'(4096);
     trk_snp_alloc = '0;
+    ing_snp_held = '0;
     foreach (done_pulses[trk]) done_pulses[trk] = 0;
     rst_n = 1'b0;
     step(3);

@@ -123,6 +123,7 @@ module cha_tracker_tb;
   logic             [NUM_TRACKERS-1:0] snp_trk_done;
   logic             [NUM_TRACKERS-1:0] snp_trk_dirty;
   logic             [NUM_TRACKERS-1:0] snp_trk_lost;
+  logic             [ NUM_REGIONS-1:0] ing_trk_held;
   logic             [NUM_TRACKERS-1:0] trk_snp_wait_valid;
   cha_region_t      [NUM_TRACKERS-1:0] trk_snp_wait_region;
   logic                                trk_mem_rd_valid;
@@ -181,6 +182,7 @@ module cha_tracker_tb;
     .snp_trk_done_i           (snp_trk_done),
     .snp_trk_dirty_i          (snp_trk_dirty),
     .snp_trk_lost_i           (snp_trk_lost),
+    .ing_trk_held_i           (ing_trk_held),
     .trk_snp_wait_valid_o     (trk_snp_wait_valid),
     .trk_snp_wait_region_o    (trk_snp_wait_region),
     .trk_mem_rd_valid_o       (trk_mem_rd_valid),
@@ -1404,6 +1406,7 @@ module cha_tracker_tb;
     snp_trk_done = '0;
     snp_trk_dirty = '0;
     snp_trk_lost = '0;
+    ing_trk_held = '0;
     mem_trk_rd_ready = 1'b0;
     mem_trk_rd_done_valid = 1'b0;
     mem_trk_rd_done = '0;
