@@ -77,6 +77,7 @@ module cha_snoop_engine_tb;
 
   cha_err_rec_t records[$];
   int done_pulses[NUM_TRACKERS];
+  int lost_pulses[NUM_TRACKERS];
 
   // Collect error records and completions
   always @(posedge clk) begin
@@ -84,6 +85,7 @@ module cha_snoop_engine_tb;
       if (snp_err_valid) records.push_back(snp_err);
       for (int trk = 0; trk < NUM_TRACKERS; trk++) begin
         if (snp_trk_done[trk]) done_pulses[trk]++;
+        if (snp_trk_lost[trk]) lost_pulses[trk]++;
       end
     end
   end
@@ -185,6 +187,45 @@ module cha_snoop_engine_tb;
     send_answer(0, HOST_PORT);
   endtask
 
+  // A recall of a failed region still takes answers for 8 cycles without a held message
+  task automatic test_failure_grace();
+    int region;
+    cha_line_t line;
+    $display("snoop engine: recalls of a failed region");
+    region = 0;
+    line = cha_line_t'(42'h000_0000_0f4);
+
+    // Answer held at the ingress for 4 cycles, then seen 6 cycles later
+    send_command(1, region, line);
+    rcm_snp_state[region] = REGION_FAILED;
+    ing_snp_held[region] = 1'b1;
+    step(4);
+    ing_snp_held[region] = 1'b0;
+    step(6);
+    send_answer(1, region);
+    check(done_pulses[1] == 1, "an answer inside the grace completes the recall");
+    check(lost_pulses[1] == 0, "a recall answered inside the grace is not lost");
+    check(records.size() == 0, "an answer inside the grace makes no record");
+
+    // No answer: lost 8 cycles after the held message has gone
+    rcm_snp_state[region] = REGION_ACTIVE;
+    step(1);
+    send_command(2, region, line);
+    rcm_snp_state[region] = REGION_FAILED;
+    ing_snp_held[region] = 1'b1;
+    step(5);
+    ing_snp_held[region] = 1'b0;
+    step(7);
+    check(lost_pulses[2] == 0, "no recall is lost inside the grace");
+    step(3);
+    check(lost_pulses[2] == 1, "the unanswered recall is lost once the grace ends");
+    send_answer(2, region);
+    check(done_pulses[2] == 0, "an answer after the loss does not complete the recall");
+    check(records.size() == 0, "an answer from a failed region makes no record");
+    rcm_snp_state[region] = REGION_ACTIVE;
+    step(2);
+  endtask
+
   // Main sequence
   initial begin
     trk_snp_cmd_valid = 1'b0;
@@ -203,12 +244,14 @@ module cha_snoop_engine_tb;
     trk_snp_alloc = '0;
     ing_snp_held = '0;
     foreach (done_pulses[trk]) done_pulses[trk] = 0;
+    foreach (lost_pulses[trk]) lost_pulses[trk] = 0;
     rst_n = 1'b0;
     step(3);
     rst_n = 1'b1;
     step(2);
 
     test_records();
+    test_failure_grace();
 
     report_verdict("cha_snoop_engine_tb");
     $finish;
