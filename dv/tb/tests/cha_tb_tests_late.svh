@@ -33,7 +33,7 @@
     bit cut_found;
     string cycles_text;
 
-    // Fresh home and models, so that every step has the same timing
+    // Reset the home and the models, so that every step has the same timing
     apply_reset(10);
     wait_filter_clear();
     quiet_knobs();
@@ -41,7 +41,7 @@
     enable_region(1);
     line = line_at(12'h0f4);
 
-    // Region 1 owns the line dirty
+    // Give region 1 the line dirty
     region_do(1, OP_READ_OWN, line);
     wait_region_state(1, line, OWN_CLEAN);
     void'(region[1].store(line));
@@ -52,7 +52,7 @@
     u_apb.read(u_apb.region_reg(1, 12'h034), isolated_before);
     u_apb.read(12'h044, unexpected_before);
 
-    // Host read recalls the line; watch for the failure
+    // Recall the line with a host read and watch for the failure
     late_message_cycles.delete();
     late_recall_presented = 0;
     late_sampling = 1;
@@ -80,7 +80,7 @@
     wait_idle("the first host read");
     host_poison = host.last_grant_poison[line];
 
-    // Host reads the line again and leaves it
+    // Read the line again from the host
     host_do(OP_READ_SHARED, line);
     wait_idle("the second host read");
     wait_memory_quiet("the recall copy");
@@ -105,7 +105,7 @@
       fail($sformatf("delay %0d: DROP_UNEXPECTED moved by %0d", delay,
                      unexpected_after - unexpected_before));
 
-    // Without a failure every answer is taken and nothing is poisoned
+    // Check that nothing is dropped or poisoned without a failure
     if (!failed) begin
       if (dropped != 0 || host_poison != '0 || memory_poison != '0)
         fail($sformatf("delay %0d: no failure, yet %0d dropped, host poison %b, memory poison %b",
@@ -134,7 +134,7 @@
       return;
     end
 
-    // Taken in full: the region's data, unpoisoned. Any drop: the line is lost whole.
+    // Check the poison of the host data and of memory against the drops
     if (dropped == 0 && (host_poison != '0 || memory_poison != '0))
       fail($sformatf(
            "delay %0d: every answer came before the failure, yet host poison %b, memory poison %b",

@@ -195,7 +195,7 @@ module cha_snoop_engine_tb;
     region = 0;
     line = cha_line_t'(42'h000_0000_0f4);
 
-    // Answer held at the ingress for 4 cycles, then seen 6 cycles later
+    // Hold the answer at the ingress for 4 cycles and present it 6 cycles later
     send_command(1, region, line);
     rcm_snp_state[region] = REGION_FAILED;
     ing_snp_held[region] = 1'b1;
@@ -207,7 +207,7 @@ module cha_snoop_engine_tb;
     check(lost_pulses[1] == 0, "a recall answered inside the grace is not lost");
     check(records.size() == 0, "an answer inside the grace makes no record");
 
-    // No answer: lost 8 cycles after the held message has gone
+    // Leave a recall unanswered until 8 cycles after the held message has gone
     rcm_snp_state[region] = REGION_ACTIVE;
     step(1);
     send_command(2, region, line);
