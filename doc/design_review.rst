@@ -516,6 +516,43 @@ the region cache's list (``make rc-sim``), the system tests in the system list
      - 16 entries in each direction.
      - ``rc_hit_rate`` (one response a cycle at equal clocks), the crossing's unit testbench (``cha_rc_cdc_tb``)
 
+Review of the two inbound data streams
+--------------------------------------
+
+The second inbound data stream (one write stream per beat bank) and the copy
+turns at the writeback buffer changed the architecture, and a reviewer who had
+not written them worked cases through the microarchitecture and the
+specification: a port's two beats, one slot from two ports, memory and inbound
+data for one slot and beat in one cycle, the beat report, full queues, a region
+failing with beats in flight, an epoch change and reset. Neither finding is in
+the change itself. Both are older and lie on the path of a region that fails
+with beats already taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - A recall beat taken two cycles before the region's expiry reaches the data buffer in the cycle after the snoop engine declared the recall lost, and the inbound merge clears the poison that the lost line had just received, so the waiting host gets a half-poisoned line.
+     - minor
+     - The snoop engine declares a recall lost only after a grace of 8 cycles, counted while no message that passed the gate waits in an ingress holding register, and still matches the failed region's answers meanwhile.
+     - ``timeout_recall_beats`` (sweep of the answer's delay across the expiry; fails on the RTL before the fix)
+   * - T2
+     - The gate was checked on the ingress holding register, not at the port handshake, so a beat taken in the cycle before the expiry was dropped as isolated, and one taken earlier could be kept and still have its line poisoned.
+     - minor
+     - Each region answer and beat records whether it passed the gate in the cycle the port took it, and the tracker's grace waits while such a message is held.
+     - ``timeout_recall_beats``
+   * - T3
+     - Cases that held: a port's two beats in either order, one slot from two ports, the beat report of two slots in one cycle, memory and inbound data for one slot and beat in one cycle (six poison cases), read contests, a full pair FIFO, requester data at a failure, slot reuse after a lost recall, epoch change and isolation, reset, the copy turns and the drain arithmetic (W bound 7,153 cycles).
+     - none
+     - none
+     - ``drain_loaded`` seed 1 (run), ``dbuf_two_streams``, ``dbuf_read_contest``
+
 Review of the region cache as built
 -----------------------------------
 
