@@ -50,10 +50,10 @@ module cha_rc_regs_checker
   a_pslverr_access :
   assert property (apb_pslverr_o |-> apb_psel_i && apb_penable_i);
 
-  // Home aborts only from a write of HOME_CMD in its access phase
+  // Home aborts only in the cycle after a write of HOME_CMD in its access phase
   a_abort_write :
   assert property ((regs_home_abort_o != '0)
-      |-> apb_psel_i && apb_penable_i && apb_pwrite_i && (apb_paddr_i == RC_REG_HOME_CMD));
+      |-> $past(apb_psel_i && apb_penable_i && apb_pwrite_i && (apb_paddr_i == RC_REG_HOME_CMD)));
 
   // Abort busy from the abort until the pipeline's busy level falls
   a_abort_busy :

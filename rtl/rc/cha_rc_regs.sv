@@ -252,9 +252,21 @@ module cha_rc_regs
 
   assign regs_all_timeout_tick_o = tick_q;
 
-  // Home aborts, pulsed in the access cycle
-  assign regs_home_abort_o = (write_ok && (apb_paddr_i == RC_REG_HOME_CMD) && apb_pstrb_i[0])
-      ? apb_pwdata_i[RC_HOMES-1:0] : '0;
+  // Home aborts, pulsed in the cycle after the access
+  // The pulse is registered, because the abort reaches deep into the pipeline and the register
+  // port's input budget leaves no room for the write decode in front of it.
+  logic [RC_HOMES-1:0] home_abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_abort_q <= '0;
+    end else begin
+      home_abort_q <= (write_ok && (apb_paddr_i == RC_REG_HOME_CMD) && apb_pstrb_i[0])
+          ? apb_pwdata_i[RC_HOMES-1:0] : '0;
+    end
+  end
+
+  assign regs_home_abort_o = home_abort_q;
 
   // Abort busy from the abort until the pipeline has ended the home's last entry
   // The pipeline's busy level starts a cycle after the abort, so the abort itself is included.

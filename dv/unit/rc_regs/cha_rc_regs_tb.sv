@@ -245,8 +245,10 @@ module cha_rc_regs_tb;
 
     $display("rc regs: home abort and status");
     write_reg(RC_REG_HOME_CMD, 32'h1, 1'b0, 4'he);
+    repeat (2) @(posedge clk);
     check(abort_pulses[0] == 0, "HOME_CMD without PSTRB[0] aborts nothing");
     write_reg(RC_REG_HOME_CMD, 32'(1 << (RC_HOMES - 1)));
+    repeat (2) @(posedge clk);
     check(abort_pulses[RC_HOMES-1] == 1, "HOME_CMD aborts the home of its bit");
     expect_reg(RC_REG_HOME_CMD, 32'h0, "HOME_CMD reads 0");
     for (int home = 0; home < RC_HOMES; home++) epoch[home] = EPOCH_W'(home + 1);
