@@ -370,7 +370,7 @@
 
   // A victim that is still in the cache cannot be fetched again: no read-own of A until A's
   // writeback or evict has completed, and then exactly one
-  task automatic test_model_victim_enters_cam();
+  task automatic test_model_victim_wait();
     cha_line_t a;
     cha_line_t b;
     cha_line_t c;
@@ -1306,10 +1306,236 @@
     end
   endtask
 
+  // Two fills picked back to back, each completing a second load of its line. With four tags
+  // the hit variant drops the second load of B, so that D has a tag while the fills run.
+  task automatic test_model_two_fills_two_loads();
+    cha_line_t a;
+    cha_line_t b;
+    cha_line_t d;
+    int mark;
+    int index;
+    int stimulus;
+    int loads_of_b;
+    int offsets[$];
+    model_start();
+    for (int delay = -1; delay <= 6; delay++) begin
+      begin_run(pick(delay < 0, "loads of A, B, A and B, grants together",
+                     "loads of A, B and A, grants together, then a hit to D"), delay);
+      a = case_line(0);
+      b = case_line(1);
+      d = case_line(3);
+      loads_of_b = (delay < 0) ? 2 : 1;
+      if (delay >= 0) begin
+        send(ACC_LOAD, d, 0);
+        wait_response("D");
+        settle_homes(2000);
+      end
+      homes[0].dat_hold = 1;
+      mark = port_events.size();
+      send(ACC_LOAD, a, 0);
+      send(ACC_LOAD, b, 0);
+      send(ACC_LOAD, a, 0);
+      if (delay < 0) send(ACC_LOAD, b, 0);
+      wait_grant_queued(2 * BEATS);
+      wait_cycles(20);
+      homes[0].dat_hold = 0;
+      stimulus = mark;
+      if (delay >= 0) begin
+        wait_event(PORT_GRANT, a, 1, mark, index, "second grant beat of A");
+        wait_cycles(delay);
+        stimulus = port_events.size();
+        send(ACC_LOAD, d, 0);
+      end
+      wait_response("loads of A and B");
+      settle_homes(2000);
+
+      // One read-own per line and every load answered
+      for (int i = 0; i < 2; i++) begin
+        cha_line_t line;
+        line = i ? b : a;
+        if (count_events(PORT_REQ, line, OP_READ_OWN, mark) != 1)
+          fail($sformatf("run %0d: %0d read-owns of %s, expected 1", model_run,
+                         count_events(PORT_REQ, line, OP_READ_OWN, mark), line_name(line)));
+        if (count_events(ACC_RESPONSE, line, ANY, mark) != (i ? loads_of_b : 2))
+          fail($sformatf("run %0d: %0d responses for %s, expected %0d", model_run,
+                         count_events(ACC_RESPONSE, line, ANY, mark), line_name(line),
+                         i ? loads_of_b : 2));
+      end
+      if (delay >= 0)
+        offsets.push_back(offset(find_event(PIPE_ENTER, d, ANY, stimulus),
+                                 find_event(PIPE_RESPONSE, b, ANY, mark)));
+      end_run('{a, b, d});
+    end
+    check_straddle("hit to D entering the pipeline against B's fill response", offsets);
+  endtask
+
+  // A fill finds a writeback entry reserved for its victim
+  task automatic test_model_reservation_wait();
+    cha_line_t a;
+    cha_line_t b;
+    cha_line_t c;
+    cha_line_t x;
+    cha_line_t y;
+    int mark;
+    int index;
+    int completion;
+    int request_y;
+    model_start();
+    begin_run("dirty A written back and held, then loads of X and Y in the same set", 0);
+    a = case_line(0);
+    b = case_line(1);
+    c = case_line(2);
+    x = make_line(0, 0, 64'h100 + 16 * model_run + 5);
+    y = make_line(0, 0, 64'h100 + 16 * model_run + 6);
+    line_names[x] = "X";
+    line_names[y] = "Y";
+    send(ACC_STORE, a, 0, 32'hff0f_f0ff);
+    wait_response("A");
+    send(ACC_LOAD, b, 0);
+    wait_response("B");
+    settle_homes(2000);
+
+    // Hold A's writeback in the home, so its entry stays taken
+    mark = port_events.size();
+    send(ACC_LOAD, c, 0);
+    wait_event(PORT_GRANT, c, 1, mark, index, "second grant beat of C");
+    homes[0].fifo_hold = 1;
+    wait_event(PORT_REQ, a, OP_WRITEBACK, mark, index, "writeback of A");
+    wait_response("C");
+    send(ACC_LOAD, x, 0);
+    send(ACC_LOAD, y, 0);
+    wait_cycles(60);
+    note($sformatf("  with A's writeback held: %0d read-owns of X, %0d of Y",
+                   count_events(PORT_REQ, x, OP_READ_OWN, mark),
+                   count_events(PORT_REQ, y, OP_READ_OWN, mark)));
+    if (count_events(PORT_REQ, x, OP_READ_OWN, mark) + count_events(PORT_REQ, y, OP_READ_OWN, mark)
+        > 1)
+      fail($sformatf("run %0d: both X and Y sent a read-own with one writeback entry free",
+                     model_run));
+    homes[0].fifo_hold = 0;
+    wait_response("X and Y");
+    settle_homes(2000);
+
+    // The second read-own follows A's completion
+    completion = find_event(PORT_COMP, a, ANY, mark);
+    request_y = find_event(PORT_REQ, x, OP_READ_OWN, mark);
+    if (find_event(PORT_REQ, y, OP_READ_OWN, mark) > request_y)
+      request_y = find_event(PORT_REQ, y, OP_READ_OWN, mark);
+    if (count_events(PORT_REQ, x, OP_READ_OWN, mark) != 1
+        || count_events(PORT_REQ, y, OP_READ_OWN, mark) != 1)
+      fail($sformatf("run %0d: expected one read-own each of X and Y", model_run));
+    else if (completion < 0 || request_y < completion)
+      fail($sformatf("run %0d: second read-own at %0d, before A's writeback completed at %0d",
+                     model_run, event_cycle(request_y), event_cycle(completion)));
+    note($sformatf("race: second read-own %0d cycles after A's writeback completion",
+                   offset(request_y, completion)));
+    end_run('{a, b, c, x, y});
+  endtask
+
+  // A waiting load that finds its line recalled misses again from the same entry
+  task automatic test_model_replay_misses_again();
+    cha_line_t a;
+    int mark;
+    int index;
+    int first;
+    int second;
+    int ack;
+    int answer;
+    int unsigned before_replay;
+    model_start();
+    before_replay = 0;
+    for (int delay = 0; delay <= 6; delay++) begin
+      begin_run("store and two loads of A before the grant, recall of A after the acknowledge",
+                delay);
+      a = case_line(0);
+      homes[0].dat_hold = 1;
+      mark = port_events.size();
+      send(ACC_STORE, a, 0, 32'h00ff_ff00);
+      send(ACC_LOAD, a, 0);
+      send(ACC_LOAD, a, 1);
+      wait_grant_queued(BEATS);
+      homes[0].recall_after_ack = delay;
+      homes[0].dat_hold = 0;
+      wait_response("requests of A");
+      settle_homes(2000);
+      homes[0].recall_after_ack = -1;
+
+      // Answer with data, then at most one new read-own from the same entry
+      answer = find_event(PORT_ANSWER, a, ANY, mark);
+      ack = find_event(PORT_ACK, a, ANY, mark);
+      first = find_event(PORT_REQ, a, OP_READ_OWN, mark);
+      second = (first < 0) ? -1 : find_event(PORT_REQ, a, OP_READ_OWN, first + 1);
+      if (answer < 0 || port_events[answer].code != RSP_SNP_ACK_DATA)
+        fail($sformatf("run %0d: recall of A not answered with data", model_run));
+      if (count_events(PORT_REQ, a, OP_READ_OWN, mark) > 2)
+        fail($sformatf("run %0d: %0d read-owns of A, expected at most 2", model_run,
+                       count_events(PORT_REQ, a, OP_READ_OWN, mark)));
+      if (second >= 0) begin
+        if (second < ack)
+          fail($sformatf("run %0d: second read-own of A before A's acknowledge", model_run));
+        if (port_events[second].id != port_events[first].id)
+          note($sformatf("  second read-own of A with txn_id 0x%02h, first 0x%02h",
+                         port_events[second].id, port_events[first].id));
+        before_replay++;
+      end
+      note($sformatf("  recall taken %0d cycles after the last fill response of A, %s read-own",
+                     offset(find_event(PORT_RECALL, a, ANY, mark),
+                            find_event(PIPE_RESPONSE, a, ANY, mark)),
+                     pick(second >= 0, "a second", "no second")));
+      end_run('{a});
+    end
+    note($sformatf("race: the recall came before the waiting load replayed in %0d of 7 runs",
+                   before_replay));
+    if (before_replay == 0) fail("the recall never met the waiting load");
+  endtask
+
+  // Requests that find both miss entries busy park and retry in order
+  task automatic test_model_parked_retry();
+    cha_line_t a;
+    cha_line_t b;
+    cha_line_t c;
+    int mark;
+    model_start();
+    for (int hold = 0; hold <= 4; hold++) begin
+      begin_run("grants of A and B held, loads of C, C and A, then the grants", hold);
+      a = case_line(0);
+      b = case_line(1);
+      c = case_line(2);
+      homes[0].dat_hold = 1;
+      mark = port_events.size();
+      send(ACC_LOAD, a, 0);
+      send(ACC_LOAD, b, 0);
+      wait_grant_queued(2 * BEATS);
+      send(ACC_LOAD, c, 0);
+      send(ACC_LOAD, c, 1);
+      send(ACC_LOAD, a, 1);
+      wait_accepted(scoreboard.accepted + 3);
+      wait_cycles(20 + hold);
+      homes[0].dat_hold = 0;
+      wait_response("loads of A, B and C");
+      settle_homes(2000);
+      for (int i = 0; i < 3; i++) begin
+        cha_line_t line;
+        line = (i == 0) ? a : ((i == 1) ? b : c);
+        if (count_events(PORT_REQ, line, OP_READ_OWN, mark) != 1)
+          fail($sformatf("run %0d: %0d read-owns of %s, expected 1", model_run,
+                         count_events(PORT_REQ, line, OP_READ_OWN, mark), line_name(line)));
+      end
+      if (count_events(ACC_RESPONSE, c, ANY, mark) != 2)
+        fail($sformatf("run %0d: %0d responses for C, expected 2", model_run,
+                       count_events(ACC_RESPONSE, c, ANY, mark)));
+      end_run('{a, b, c});
+    end
+  endtask
+
   task automatic run_model_test(string name, output bit found);
     found = 1;
     case (name)
-      "rc_model_victim_enters_cam": test_model_victim_enters_cam();
+      "rc_model_victim_wait": test_model_victim_wait();
+      "rc_model_two_fills_two_loads": test_model_two_fills_two_loads();
+      "rc_model_reservation_wait": test_model_reservation_wait();
+      "rc_model_replay_misses_again": test_model_replay_misses_again();
+      "rc_model_parked_retry": test_model_parked_retry();
       "rc_model_fill_tag_bypass": test_model_fill_tag_bypass();
       "rc_model_merge_then_load": test_model_merge_then_load();
       "rc_model_replay_ahead_of_new": test_model_replay_ahead_of_new();
