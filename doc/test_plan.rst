@@ -952,9 +952,9 @@ S1 and is the operation right behind it.
    * - Test
      - What it checks
      - Model finding
-   * - ``rc_model_victim_enters_cam``
+   * - ``rc_model_victim_wait``
      - Loads of A and B, then a load of C that displaces A. A load of A is swept from 6 cycles before to 8 cycles after C's second grant beat (offsets from 7 cycles before to 7 after C's fill response), with A clean and with A dirty. A load that enters the pipeline after the fill misses, and its read-own waits for A's ``RSP_COMP`` (clean) or for A's second writeback beat (dirty), exactly one read-own follows, and the load returns the reference data. An earlier load hits, and C then displaces B. The same sweep with a recall of A in place of the load (from 4 cycles before the beat) must be answered once, ``RSP_SNP_ACK`` for the clean line and ``RSP_SNP_ACK_DATA`` with the stored bytes for the dirty one. The home holds A's victim request in its FIFO until the answer, so the recall is taken ahead of it
-     - ``no_victim_cam``
+     - ``no_victim_wait`` (``model_rc_victim_wait``)
    * - ``rc_model_fill_tag_bypass``
      - A load of A, and a second load of A swept from 6 cycles before to 6 cycles after the grant's second beat. Exactly one read-own for A, and both loads return the reference data in order
      - ``no_tag_bypass``
@@ -985,6 +985,18 @@ S1 and is the operation right behind it.
    * - ``rc_model_error_answer_waiters``
      - A load, a store and a load of a line the home refuses. Three error responses in order, no ``RSP_ACK``, no line installed, two ``RC_ERR_ANSWER`` records, and a later load sends a new read-own
      - decision on error answers
+   * - ``rc_model_two_fills_two_loads``
+     - Loads of A, B, A and B with both grants held and then sent back to back. One read-own per line, two responses per line in order. Then loads of A, B and A with the grants sent together and a hit to D sent 0 to 6 cycles after A's second grant beat (offsets from 2 cycles before to 3 after B's fill response). The four tags leave no room for a second load of B in this sweep
+     - ``no_second_limit`` (``model_rc_two_fills_two_loads``)
+   * - ``rc_model_reservation_wait``
+     - Dirty A and B fill set 0, the fill of C displaces A, and the home holds A's writeback in its FIFO, so one writeback entry stays taken. Loads of X and Y in set 0 follow. Only one of them may send its read-own while A's writeback is held, and the second read-own must follow A's ``RSP_COMP``. The case stops the credit pulses instead, but then the credits and not the writeback entries hold back the second read-own
+     - ``no_reserve_send`` (``model_rc_reservation_wait``)
+   * - ``rc_model_replay_misses_again``
+     - A store and two loads of A (three in a second sweep) before the grant, and the home recalls A 0 to 6 cycles after A's ``RSP_ACK``. The recall is answered ``RSP_SNP_ACK_DATA`` with the stored bytes, at most two read-owns of A are sent, a second one only after the acknowledge, and every load returns the reference data. The test prints how close the recall came to the last replay
+     - decision on a replay that misses (``model_rc_replay_misses_again``)
+   * - ``rc_model_parked_retry``
+     - Loads of A and B with both grants held, then two loads of C, which park because both miss entries are busy. Once the grants are released 20 to 24 cycles later, exactly one read-own is sent for each line and both loads of C are answered in order. The four tags leave no room for the case's load of A that joins A's entry
+     - decision on parked requests (``model_rc_parked_retry``)
 
 In ``rc_model_recall_meets_fill`` the race is not reached at the ports. The
 cache sends ``RSP_ACK`` in the cycle after A's fill enters the pipeline, and the
@@ -993,6 +1005,12 @@ is taken no earlier than the cycle in which A's fill leaves the pipeline. The
 test checks the outcome at every delay and reports the closest approach. The
 model's case needs a fill that is still waiting to enter the pipeline after its
 acknowledge has left, and no stimulus at the ports produced one.
+
+In ``rc_model_replay_misses_again`` the race is not reached inside the cache.
+The recall is taken from 3 cycles before to 4 cycles after the last replay's
+response leaves the pipeline, but every waiting load had replayed and hit before
+the recall was served, so no run sent a second read-own. The outcome is checked at
+every delay.
 
 The formal-size list also holds ``rc_abort_waiting_for_entry``, which follows
 from running the abort tests at that size. A home fails with both miss entries
