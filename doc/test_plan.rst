@@ -962,8 +962,8 @@ S1 and is the operation right behind it.
      - With A owned, a partial store to A (beat 0) and a load of A (beat 0), 0 to 3 fabric cycles apart. At a gap of 0 they enter the pipeline in consecutive cycles, and the load must return the merged bytes. A recall of A, issued from 4 cycles before the store is sent to 6 cycles after it is taken, is answered with data. A fill of C that displaces A, released 0 to 6 cycles after the store, writes back the merged line. With two ways a hit makes A the most recently used line, so a load of B runs between the store and the fill, and the closest run has the fill's response two cycles after the store's
      - ``no_macro_stall``
    * - ``rc_model_replay_ahead_of_new``
-     - Two loads of A before the grant, and a third request to A swept from 6 cycles before to 6 cycles after the grant's second beat, a load in one sweep and a full-beat store in the other. Responses in acceptance order, one read-own, and the second load does not see the store
-     - ``no_replay_order``
+     - Two loads of A before the grant, and a third request to A swept from 6 cycles before to 6 cycles after the grant's second beat, a load in one sweep and a full-beat store in the other. The same two sweeps follow with three loads waiting, so the fill completes two and the third replays. Responses in acceptance order, one read-own, and no load accepted ahead of the store sees it
+     - ``no_replay_state`` (``model_rc_replay_ahead_of_new``)
    * - ``rc_model_recall_unsent_writeback``
      - A (dirty, then clean) and B fill set 0, the credit pulses stop, and loads of C and D take both credits, so C's fill leaves A's writeback or evict unsent. A recall of A is answered ``RSP_SNP_ACK_DATA`` (dirty) or ``RSP_SNP_ACK`` (clean), and no writeback or evict of A is sent after the credits resume. Then, with the credits running, a recall of dirty A swept from 4 cycles before to 6 after C's second grant beat must be answered with data, and a writeback of A sent before it must get only the stale ``RSP_COMP``
      - ``no_unsent_answer``

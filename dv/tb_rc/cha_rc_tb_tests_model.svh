@@ -652,17 +652,22 @@
     int stimulus;
     int index;
     int offsets[$];
+    int store;
+    int waiters;
     model_start();
-    for (int store = 0; store < 2; store++) begin
+    for (int sweep = 0; sweep < 4; sweep++) begin
+      store = sweep % 2;
+      waiters = (sweep < 2) ? 2 : 3;
       offsets.delete();
       for (int delay = -6; delay <= 6; delay++) begin
-        begin_run($sformatf("two loads of A waiting, then a %s of A", pick(store, "store", "load")),
-                  delay);
+        begin_run($sformatf("%0d loads of A waiting, then a %s of A", waiters,
+                            pick(store, "store", "load")), delay);
         a = case_line(0);
         homes[0].dat_hold = delay < 0;
         mark = port_events.size();
         send(ACC_LOAD, a, 0);
         send(ACC_LOAD, a, 1);
+        if (waiters > 2) send(ACC_LOAD, a, 0);
         stimulus_around_grant(a, delay, mark, 0, request(
                               store ? ACC_STORE : ACC_LOAD, a, 1, 32'hffff_ffff), 0, stimulus);
         wait_response("requests of A");
@@ -681,7 +686,8 @@
       end
       check_straddle(
           $sformatf(
-          "%s entering the pipeline against the fill's response", pick(store, "store", "third load")
+          "%s entering the pipeline against the fill's response, %0d loads waiting",
+          pick(store, "store", pick(waiters > 2, "fourth load", "third load")), waiters
           ), offsets);
     end
   endtask
