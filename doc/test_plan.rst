@@ -1221,7 +1221,9 @@ read-own sent after the epoch change must be acknowledged. When it is aborted by
 ``HOME_CMD``, C and D take the entries and wait without a credit, and the new
 epoch that follows must end them with error responses, again with every read-own
 sent after the change acknowledged. Each abort that ends an entry must leave one
-``RC_ERR_ABORT`` record. The test is marked known-issue in the list.
+``RC_ERR_ABORT`` record. It failed on the first RTL (a read-own left in the new
+epoch for an entry the abort then ended, and no abort record was made) and
+passes since the abort fix.
 
 Coverage
 --------
