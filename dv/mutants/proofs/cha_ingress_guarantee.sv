@@ -40,8 +40,9 @@ module cha_ingress_guarantee
   cha_ing_req_t                                       ing_trk_req_c2;
   logic                                               ing_rsp_valid_q;
   cha_ing_rsp_t                                       ing_rsp_q;
-  logic                                               ing_dbuf_wr_valid_q;
-  cha_dbuf_wr_t                                       ing_dbuf_wr_q;
+  logic         [        BEATS-1:0]                   ing_dbuf_wr_valid_q;
+  cha_dbuf_wr_t [        BEATS-1:0]                   ing_dbuf_wr_q;
+  logic         [  NUM_REGIONS-1:0]                   region_held;
   logic         [ NUM_TRACKERS-1:0][    TXN_ID_W-1:0] mem_txn_id;
   logic         [ING_ERR_LANES-1:0]                   err_valid;
   cha_err_rec_t [ING_ERR_LANES-1:0]                   err;
@@ -66,6 +67,7 @@ module cha_ingress_guarantee
       .rcm_ing_credit_refill_i(rcm_ing_credit_refill_i),
       .sf_ing_init_done_i     (sf_ing_init_done_i),
       .ing_rcm_idle_o         (ing_rcm_idle),
+      .ing_region_held_o      (region_held),
       .ing_reg_stale_drop_o   (stale_drop),
       .ing_reg_isolated_drop_o(isolated_drop),
       .ing_reg_credit_drop_o  (credit_drop),

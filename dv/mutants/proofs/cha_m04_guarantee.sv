@@ -10,9 +10,9 @@ module cha_m04_guarantee
     input cha_ing_req_t                         ing_trk_req_c2_i,
     input logic                                 ing_rsp_valid_q_i,
     input cha_ing_rsp_t                         ing_rsp_q_i,
-    input logic                                 dbuf_beat_valid_q_i,
-    input cha_trk_t                             dbuf_beat_slot_q_i,
-    input logic              [      BEAT_W-1:0] dbuf_beat_num_q_i,
+    input logic              [       BEATS-1:0] dbuf_beat_valid_q_i,
+    input cha_trk_t          [       BEATS-1:0] dbuf_beat_slot_q_i,
+    input logic              [ NUM_REGIONS-1:0] ing_held_i,
     input logic                                 sf_trk_lkp_ready_c3_i,
     input logic                                 sf_trk_dec_valid_c6_i,
     input cha_decision_t                        sf_trk_dec_c6_i,
@@ -52,6 +52,8 @@ module cha_m04_guarantee
 
   // Outputs that lead out of the two units
   logic                            trk_ing_req_ready_c2;
+  cha_trk_t                        trk_ing_alloc_idx_c2;
+  logic         [NUM_TRACKERS-1:0] trk_ing_no_requester;
   logic         [NUM_TRACKERS-1:0] trk_ing_dat_expect;
   cha_port_t    [NUM_TRACKERS-1:0] trk_ing_dat_port;
   logic         [NUM_TRACKERS-1:0] trk_dbuf_poison;
@@ -88,13 +90,14 @@ module cha_m04_guarantee
       .ing_trk_req_valid_c2_i   (ing_trk_req_valid_c2_i),
       .ing_trk_req_c2_i         (ing_trk_req_c2_i),
       .trk_ing_req_ready_c2_o   (trk_ing_req_ready_c2),
+      .trk_ing_alloc_idx_c2_o   (trk_ing_alloc_idx_c2),
+      .trk_ing_no_requester_o   (trk_ing_no_requester),
       .ing_trk_rsp_valid_q_i    (ing_rsp_valid_q_i),
       .ing_trk_rsp_q_i          (ing_rsp_q_i),
       .trk_ing_dat_expect_o     (trk_ing_dat_expect),
       .trk_ing_dat_port_o       (trk_ing_dat_port),
       .dbuf_trk_beat_valid_q_i  (dbuf_beat_valid_q_i),
       .dbuf_trk_beat_slot_q_i   (dbuf_beat_slot_q_i),
-      .dbuf_trk_beat_num_q_i    (dbuf_beat_num_q_i),
       .trk_dbuf_clear_o         (trk_dbuf_clear),
       .trk_dbuf_poison_o        (trk_dbuf_poison),
       .trk_sf_lkp_valid_c3_o    (trk_sf_lkp_valid_c3),
@@ -135,6 +138,7 @@ module cha_m04_guarantee
       .trk_walk_spawn_ready_o   (trk_walk_spawn_ready),
       .trk_walk_spawn_done_o    (trk_walk_spawn_done),
       .rcm_trk_failed_i         (rcm_failed),
+      .ing_trk_held_i           (ing_held_i),
       .trk_rcm_busy_o           (trk_rcm_busy),
       .trk_err_valid_o          (trk_err_valid),
       .trk_err_o                (trk_err)
@@ -153,7 +157,6 @@ module cha_m04_guarantee
       .ing_snp_rsp_q_i        (ing_rsp_q_i),
       .dbuf_snp_beat_valid_q_i(dbuf_beat_valid_q_i),
       .dbuf_snp_beat_slot_q_i (dbuf_beat_slot_q_i),
-      .dbuf_snp_beat_num_q_i  (dbuf_beat_num_q_i),
       .snp_ing_dat_expect_o   (snp_ing_dat_expect),
       .snp_ing_dat_port_o     (snp_ing_dat_port),
       .snp_trk_done_o         (snp_trk_done),
@@ -163,6 +166,7 @@ module cha_m04_guarantee
       .trk_snp_wait_region_i  (trk_snp_wait_region),
       .rsp_snp_stall_i        (rsp_snp_stall_i),
       .rcm_snp_state_i        (rcm_state_i),
+      .ing_snp_held_i         (ing_held_i),
       .reg_snp_timeout_i      (reg_snp_timeout_i),
       .trk_snp_alloc_i        (trk_dbuf_clear),
       .snp_rcm_expire_o       (snp_rcm_expire),
