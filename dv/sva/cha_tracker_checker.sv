@@ -41,6 +41,7 @@ module cha_tracker_checker
   input logic                                           trk_rsp_cmd_valid_o,
   input cha_rsp_cmd_t                                   trk_rsp_cmd_o,
   input logic             [              NUM_PORTS-1:0] rsp_trk_port_ready_i,
+  input logic             [           NUM_TRACKERS-1:0] rsp_trk_datareq_sent_q_i,
   input logic                                           trk_walk_spawn_done_o,
   input cha_trk_entry_t   [           NUM_TRACKERS-1:0] entry_q,
   input cha_line_t        [           NUM_TRACKERS-1:0] line_q,
@@ -57,7 +58,9 @@ module cha_tracker_checker
   input logic                                           victim_queue_push,
   input logic             [$clog2(NUM_VICTIMS + 1)-1:0] victim_queue_count,
   input logic             [            NUM_VICTIMS-1:0] victim_queue_valid,
-  input cha_victim_rec_t  [            NUM_VICTIMS-1:0] victim_queue_rec
+  input cha_victim_rec_t  [            NUM_VICTIMS-1:0] victim_queue_rec,
+  input logic                                           owner_clear_q,
+  input cha_victim_t                                    owner_clear_slot_q
 );
 
   default clocking cb @(posedge clk);
@@ -260,6 +263,10 @@ module cha_tracker_checker
     assert property (entry_q[entry].done |=> !entry_q[entry].valid);
 
     // Answers only for entries that wait for them
+    datareq_sent_expected :
+    assert property (rsp_trk_datareq_sent_q_i[entry] |->
+                     entry_q[entry].valid && entry_q[entry].data_wait &&
+                     !entry_q[entry].datareq_sent);
     snoop_answer_expected :
     assert property (snp_trk_done_i[entry] || snp_trk_lost_i[entry] |->
                                             entry_q[entry].valid && entry_q[entry].snoop_out);
@@ -290,6 +297,9 @@ module cha_tracker_checker
   decision_one_snoop :
   assert property (sf_trk_dec_valid_c6_i |->
                                        !(sf_trk_dec_c6_i.snoop_host && sf_trk_dec_c6_i.recall));
+  owner_clear_held_slot :
+  assert property (owner_clear_q |->
+                   slot_started[owner_clear_slot_q] || slot_queued[owner_clear_slot_q]);
   victim_slot_free :
   assert property (sf_trk_vic_valid_c6_i |->
                    !slot_started[sf_trk_vic_c6_i.slot] && !slot_queued[sf_trk_vic_c6_i.slot]);

@@ -65,6 +65,7 @@ module cha_tracker
   output cha_rsp_cmd_t                    trk_rsp_cmd_o,
   input  logic         [   NUM_PORTS-1:0] rsp_trk_port_ready_i,
   input  logic         [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q_i,
+  input  logic         [NUM_TRACKERS-1:0] rsp_trk_datareq_sent_q_i,
 
   // Walk
   input  logic       walk_trk_spawn_valid_i,
@@ -207,6 +208,9 @@ module cha_tracker
 
   assign unused_victim_owner = ^victim_start_rec.owner;
   logic                           walk_fire;
+  logic                           owner_clear_q;
+  cha_victim_t                    owner_clear_slot_q;
+  cha_port_t                      owner_clear_port_q;
   logic                           insert_error;
   logic                           insert_lookup;
   logic                           cam_hit;
@@ -231,6 +235,9 @@ module cha_tracker
     .ing_port_failed_i     (port_failed[ing_trk_req_c2_i.port]),
     .sf_trk_vic_valid_c6_i (sf_trk_vic_valid_c6_i),
     .sf_trk_vic_c6_i       (sf_trk_vic_c6_i),
+    .owner_clear_i         (owner_clear_q),
+    .owner_clear_slot_i    (owner_clear_slot_q),
+    .owner_clear_port_i    (owner_clear_port_q),
     .entry_i               (entry_q),
     .alloc_ok_q_o          (alloc_ok_q),
     .alloc_idx_q_o         (alloc_idx_q),
@@ -318,6 +325,34 @@ module cha_tracker
   always_comb begin
     for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
       decision_hit[entry] = sf_trk_dec_valid_c6_i && (decision.trk == cha_trk_t'(entry));
+    end
+  end
+
+  // Register the ownership clear of a failed read-own whose evict lookup parked on a
+  // victim slot, so that the victim of that slot drops its recall of the region
+  logic      [NUM_TRACKERS-1:0] evict_decision;
+  cha_port_t                    evict_port;
+
+  always_comb begin
+    evict_port = '0;
+    for (int unsigned entry = 0; entry < NUM_TRACKERS; entry++) begin
+      evict_decision[entry] = decision_hit[entry] && entry_q[entry].evict_busy;
+      evict_port = evict_port | ({PORT_W{evict_decision[entry]}} & port_q[entry]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_clear_q <= 1'b0;
+    end else begin
+      owner_clear_q <= (evict_decision != '0) && decision.park;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((evict_decision != '0) && decision.park) begin
+      owner_clear_slot_q <= decision.park_slot;
+      owner_clear_port_q <= evict_port;
     end
   end
 
@@ -620,12 +655,16 @@ module cha_tracker
       .insert_lookup_busy_i(lookup_load_new),
       .insert_opcode_i(insert_opcode),
       .read_own_i(opcode_q[entry] == OP_READ_OWN),
+      .writeback_i(opcode_q[entry] == OP_WRITEBACK),
       .append_i(cam_hit && cam_match[entry]),
       .append_next_i(alloc_idx_q),
       .victim_alloc_i(victim_alloc[entry]),
       .victim_snoop_i(victim_start_rec.host_present || victim_start_rec.owner_valid),
       .victim_port_i(victim_port),
       .victim_slot_i(victim_start_rec.slot),
+      .owner_clear_i(owner_clear_q),
+      .owner_clear_slot_i(owner_clear_slot_q),
+      .owner_clear_port_i(owner_clear_port_q),
       .search_done_i(search_done[entry]),
       .search_found_i(search_found),
       .search_idx_i(search_idx),
@@ -647,6 +686,7 @@ module cha_tracker
       .response_take_i(response_take && (trk_rsp_cmd_o.slot == cha_trk_t'(entry))),
       .response_kind_i(trk_rsp_cmd_o.kind),
       .data_sent_i(rsp_trk_dat_sent_q_i[entry]),
+      .datareq_sent_i(rsp_trk_datareq_sent_q_i[entry]),
       .beat_i(beat_hit[entry] != '0),
       .beat_num_i(beat_hit_num[entry]),
       .write_load_i(write_load[entry]),

@@ -20,6 +20,11 @@ module cha_tracker_alloc
   input logic            sf_trk_vic_valid_c6_i,
   input cha_victim_rec_t sf_trk_vic_c6_i,
 
+  // Ownership of a victim line cleared by a failed region's read-own
+  input logic        owner_clear_i,
+  input cha_victim_t owner_clear_slot_i,
+  input cha_port_t   owner_clear_port_i,
+
   // Entry state
   input cha_trk_entry_t [NUM_TRACKERS-1:0] entry_i,
 
@@ -207,6 +212,9 @@ module cha_tracker_alloc
     for (int unsigned position = 0; position < NUM_VICTIMS; position++) begin
       if (queue_push && (queue_tail_q == QUEUE_PTR_W'(position))) begin
         queue_rec_q[position] <= sf_trk_vic_c6_i;
+      end else if (owner_clear_i && (queue_rec_q[position].slot == owner_clear_slot_i) &&
+                   (region_port(queue_rec_q[position].owner) == owner_clear_port_i)) begin
+        queue_rec_q[position].owner_valid <= 1'b0;
       end
     end
   end

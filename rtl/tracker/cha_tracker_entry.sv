@@ -16,12 +16,16 @@ module cha_tracker_entry
     input logic        insert_lookup_busy_i,
     input cha_opcode_e insert_opcode_i,
     input logic        read_own_i,
+    input logic        writeback_i,
     input logic        append_i,
     input cha_trk_t    append_next_i,
     input logic        victim_alloc_i,
     input logic        victim_snoop_i,
     input cha_port_t   victim_port_i,
     input cha_victim_t victim_slot_i,
+    input logic        owner_clear_i,
+    input cha_victim_t owner_clear_slot_i,
+    input cha_port_t   owner_clear_port_i,
 
     // Victim search and wait
     input logic     search_done_i,
@@ -49,6 +53,7 @@ module cha_tracker_entry
     input  logic                        response_take_i,
     input  cha_rsp_kind_e               response_kind_i,
     input  logic                        data_sent_i,
+    input  logic                        datareq_sent_i,
     input  logic                        beat_i,
     input  logic           [BEAT_W-1:0] beat_num_i,
     input  logic                        write_load_i,
@@ -118,6 +123,12 @@ module cha_tracker_entry
       entry_d.victim_snoop = victim_snoop_i;
       entry_d.snoop_port = victim_port_i;
       entry_d.grant = GRANT_NONE;
+    end
+
+    // Drop the recall of an owner that cleared its ownership of the victim line
+    if (entry_d.victim && owner_clear_i && (entry_d.victim_slot == owner_clear_slot_i) &&
+        (entry_d.snoop_port == owner_clear_port_i)) begin
+      entry_d.victim_snoop = 1'b0;
     end
 
     // Victim search result: wait for the decided transaction, else snoop now
@@ -249,9 +260,12 @@ module cha_tracker_entry
       endcase
     end
 
-    // Data beat taken by the requester's port
+    // Data beat or data request taken by the requester's port
     if (data_sent_i) begin
       entry_d.data_sent = 1'b1;
+    end
+    if (datareq_sent_i) begin
+      entry_d.datareq_sent = 1'b1;
     end
 
     // Requester data beats
@@ -276,17 +290,18 @@ module cha_tracker_entry
       entry_d.ack_wait = 1'b0;
     end
 
-    // Failed requester region. Answers not yet sent to it are dropped: a write
-    // whose data request is unsent is cancelled and copies only collected snoop
-    // data, and a read-own whose data never left clears the region's ownership
-    // with an evict lookup. An error answer never granted the line, so it only
-    // stops waiting.
+    // Failed requester region. Answers not yet sent to it are dropped: a
+    // write-partial whose data request is unsent is cancelled and copies only
+    // collected snoop data, a writeback as owner writes its line poisoned, and a
+    // read-own whose data never left clears the region's ownership with an evict
+    // lookup. An error answer never granted the line, so it only stops waiting.
     if (entry_q.valid && !entry_q.victim && !entry_q.walk && requester_failed_i) begin
       entry_d.orphan = 1'b1;
     end
     if (entry_d.orphan) begin
       if (entry_d.datareq_pend) begin
-        entry_d.write_pend = entry_d.dirty;
+        entry_d.write_pend = entry_d.dirty || writeback_i;
+        entry_d.poison = entry_d.poison || writeback_i;
       end
       if (read_own_i && !entry_q.error && entry_d.data_pend) begin
         entry_d.evict_pend = 1'b1;
@@ -299,15 +314,21 @@ module cha_tracker_entry
       entry_d.comp_pend = 1'b0;
     end
 
-    // Data beats and acknowledges that reached the port before the failure are
-    // still on their way for a few cycles, so wait for them first. Missing write
-    // data then poisons the line, and a read-own whose data the region took
+    // Data beats, acknowledges and port reports that reached the port before the
+    // failure are still on their way for a few cycles, so wait for them first.
+    // Missing write data then poisons the line. A write-partial whose data
+    // request was still queued in the response unit is cancelled as above,
+    // because the region never took it. A read-own whose data the region took
     // without an acknowledge writes the line poisoned and clears the ownership.
     // A read-own whose data was still queued in the response unit only clears
     // the ownership, because the region never held the line.
     if (entry_d.orphan && requester_grace_over_i) begin
       if (entry_d.data_wait) begin
-        entry_d.poison = 1'b1;
+        if (entry_d.datareq_sent || writeback_i) begin
+          entry_d.poison = 1'b1;
+        end else begin
+          entry_d.write_pend = entry_d.dirty;
+        end
       end
       if (read_own_i && !entry_q.error && entry_d.ack_wait) begin
         if (entry_d.data_sent) begin

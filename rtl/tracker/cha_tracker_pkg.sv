@@ -27,6 +27,7 @@ package cha_tracker_pkg;
     logic             data_pend;
     logic             comp_pend;
     logic             data_sent;
+    logic             datareq_sent;
     logic             data_wait;
     logic             write_pend;
     logic             write_out;

@@ -32,6 +32,8 @@ module cha_tracker_tb;
     bit                           read_sent;
     bit                           read_done;
     bit                           datareq_sent;
+    bit                           datareq_taken;
+    bit                           datareq_take_in_flight;
     int unsigned                  beats;
     bit                           data_sent;
     bit                           comp_sent;
@@ -140,6 +142,7 @@ module cha_tracker_tb;
   cha_rsp_cmd_t                        trk_rsp_cmd;
   logic             [   NUM_PORTS-1:0] rsp_trk_port_ready;
   logic             [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q;
+  logic             [NUM_TRACKERS-1:0] rsp_trk_datareq_sent_q;
   logic                                walk_trk_spawn_valid;
   cha_spawn_t                          walk_trk_spawn;
   logic                                trk_walk_spawn_ready;
@@ -199,6 +202,7 @@ module cha_tracker_tb;
     .trk_rsp_cmd_o            (trk_rsp_cmd),
     .rsp_trk_port_ready_i     (rsp_trk_port_ready),
     .rsp_trk_dat_sent_q_i     (rsp_trk_dat_sent_q),
+    .rsp_trk_datareq_sent_q_i (rsp_trk_datareq_sent_q),
     .walk_trk_spawn_valid_i   (walk_trk_spawn_valid),
     .walk_trk_spawn_i         (walk_trk_spawn),
     .trk_walk_spawn_ready_o   (trk_walk_spawn_ready),
@@ -240,6 +244,7 @@ module cha_tracker_tb;
   event_t                         beat_events        [           $];
   event_t                         ack_events         [           $];
   event_t                         take_events        [           $];
+  event_t                         datareq_events     [           $];
   int unsigned                    bogus_acks;
   int unsigned                    error_records;
   int unsigned                    walks_spawned;
@@ -278,6 +283,7 @@ module cha_tracker_tb;
   int unsigned                    count_evict;
   int unsigned                    count_cancel;
   int unsigned                    count_untaken;
+  int unsigned                    count_owner_clear;
   int unsigned                    count_rewrite_wait;
 
   function automatic void fail(string message);
@@ -592,6 +598,18 @@ module cha_tracker_tb;
       end
     end
 
+    // Data requests taken by a region port, which then sends the beats
+    rsp_trk_datareq_sent_q = '0;
+    while (datareq_events.size() != 0 && datareq_events[0].due <= cycle) begin
+      item = datareq_events.pop_front();
+      rsp_trk_datareq_sent_q[item.trk] = 1'b1;
+      trk_owner[item.trk].datareq_taken = 1'b1;
+      if (failed_region == NONE || trk_owner[item.trk].port != failed_region) begin
+        schedule(beat_events, cycle + $urandom_range(20, 2), item.trk, 0);
+        schedule(beat_events, cycle + $urandom_range(20, 2), item.trk, 1);
+      end
+    end
+
     // Requester data beats
     dbuf_trk_beat_valid_q = 1'b0;
     dbuf_trk_beat_slot_q  = '0;
@@ -654,6 +672,14 @@ module cha_tracker_tb;
       decision.park = (slot != NONE);
       decision.park_slot = cha_victim_t'((slot == NONE) ? 0 : slot);
       txn.evict_done = 1'b1;
+
+      // The evict clears the requester's ownership in the victim entry too. A victim that
+      // already met its failed recall target may still write the line as lost.
+      if (slot != NONE && victims[slot].snoop && !victims[slot].snoop_sent &&
+          !victims[slot].slot_poisoned && victims[slot].snoop_port == txn.port) begin
+        victims[slot].snoop = 1'b0;
+        count_owner_clear++;
+      end
       update_complete(txn);
     end else if (slot != NONE) begin
       decision.park = 1'b1;
@@ -756,12 +782,17 @@ module cha_tracker_tb;
   endtask
 
   // Rules for a decided transaction of a failed requester
+  // A data request counts as sent once the region's port took it. A writeback as owner
+  // whose data is not complete writes its line poisoned, sent or not.
   function automatic void orphan_decided(txn_c txn);
-    if (txn.decision.data_request && !txn.datareq_sent) begin
+    bit datareq_taken;
+    datareq_taken = txn.datareq_taken || txn.datareq_take_in_flight;
+    if (txn.decision.data_request && !datareq_taken && txn.opcode != OP_WRITEBACK) begin
       txn.cancelled = 1'b1;
       count_cancel++;
     end
-    if (txn.decision.data_request && txn.datareq_sent && txn.beats + txn.beats_in_flight != BEATS) begin
+    if (txn.decision.data_request && (datareq_taken || txn.opcode == OP_WRITEBACK) &&
+        txn.beats + txn.beats_in_flight != BEATS) begin
       txn.data_lost = 1'b1;
     end
     if (txn.opcode == OP_READ_OWN && txn.decision.send_data && !txn.data_sent && !txn.evict_owed) begin
@@ -834,6 +865,17 @@ module cha_tracker_tb;
       end
     end
     take_events = kept;
+    kept = {};
+    foreach (datareq_events[index]) begin
+      if (trk_owner[datareq_events[index].trk].port != region) begin
+        kept.push_back(datareq_events[index]);
+      end else if (datareq_events[index].due <= cycle) begin
+        kept.push_back(datareq_events[index]);
+        trk_owner[datareq_events[index].trk].datareq_take_in_flight = 1'b1;
+        count_in_flight++;
+      end
+    end
+    datareq_events = kept;
     foreach (all_txns[index]) begin
       if (!all_txns[index].complete && !all_txns[index].walk && all_txns[index].port == region) begin
         all_txns[index].orphan = 1'b1;
@@ -1338,8 +1380,13 @@ module cha_tracker_tb;
       RSPK_DATAREQ: begin
         if (!txn.decision.data_request || txn.datareq_sent) fail("unexpected data request");
         txn.datareq_sent = 1'b1;
-        schedule(beat_events, cycle + $urandom_range(20, 2), trk, 0);
-        schedule(beat_events, cycle + $urandom_range(20, 2), trk, 1);
+        if (txn.port < NUM_REGIONS) begin
+          schedule(datareq_events, cycle + $urandom_range(20, 1), trk, 0);
+        end else begin
+          txn.datareq_taken = 1'b1;
+          schedule(beat_events, cycle + $urandom_range(20, 2), trk, 0);
+          schedule(beat_events, cycle + $urandom_range(20, 2), trk, 1);
+        end
       end
       RSPK_DATA: begin
         if (!txn.decision.send_data || txn.data_sent) fail("unexpected data");
@@ -1415,6 +1462,7 @@ module cha_tracker_tb;
     mem_trk_wr_done_slot = '0;
     rsp_trk_port_ready = '0;
     rsp_trk_dat_sent_q = '0;
+    rsp_trk_datareq_sent_q = '0;
     walk_trk_spawn_valid = 1'b0;
     walk_trk_spawn = '0;
     rcm_trk_failed = '0;
@@ -1496,6 +1544,7 @@ module cha_tracker_tb;
              count_in_flight);
     $display("read-own data never taken at a failure %0d, poisoned writes behind a write %0d",
              count_untaken, count_rewrite_wait);
+    $display("victim recalls dropped by an evict %0d", count_owner_clear);
     if (trk_rcm_busy != '0) fail("region busy after the drain");
     if (count_conflict == 0 || count_park == 0 || count_alloc_wait == 0 || count_victim == 0 ||
         count_victim_wait == 0 || count_fast_read == 0 || count_error_req == 0 ||
