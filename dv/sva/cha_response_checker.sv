@@ -21,6 +21,7 @@ module cha_response_checker
   input logic              [   NUM_PORTS-1:0] port_dat_ready_i,
   input cha_dat_t          [   NUM_PORTS-1:0] port_dat_o,
   input logic              [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q_o,
+  input logic              [NUM_TRACKERS-1:0] rsp_trk_datareq_sent_q_o,
   input cha_region_state_e [ NUM_REGIONS-1:0] rcm_rsp_state_i,
   input logic              [ NUM_REGIONS-1:0] rsp_rcm_idle_o
 );
@@ -60,6 +61,22 @@ module cha_response_checker
 
   data_sent_reported :
   assert property (rsp_trk_dat_sent_q_o == $past(sent_expected));
+
+  // Data requests taken by a region port reported by slot one cycle later
+  logic [NUM_TRACKERS-1:0] datareq_expected;
+
+  always_comb begin
+    datareq_expected = '0;
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      if (port_rsp_valid_o[region] && port_rsp_ready_i[region] &&
+          (port_rsp_o[region].opcode == RSP_COMP_DATAREQ)) begin
+        datareq_expected[cha_trk_t'(port_rsp_o[region].trk_id)] = 1'b1;
+      end
+    end
+  end
+
+  datareq_sent_reported :
+  assert property (rsp_trk_datareq_sent_q_o == $past(datareq_expected));
 
   // Commands only for ports that offered room
   cmd_port_ready :

@@ -33,8 +33,9 @@ module cha_response
   input  logic     [NUM_PORTS-1:0] port_dat_ready_i,
   output cha_dat_t [NUM_PORTS-1:0] port_dat_o,
 
-  // Data beats that a region port accepted, by slot
+  // Data beats and data requests that a region port accepted, by slot
   output logic [NUM_TRACKERS-1:0] rsp_trk_dat_sent_q_o,
+  output logic [NUM_TRACKERS-1:0] rsp_trk_datareq_sent_q_o,
 
   // Region state
   input  cha_region_state_e [NUM_REGIONS-1:0] rcm_rsp_state_i,
@@ -109,6 +110,7 @@ module cha_response
   logic         [NUM_PORTS-1:0] beats_pending;
   logic         [NUM_PORTS-1:0] data_sent;
   cha_trk_t     [NUM_PORTS-1:0] data_sent_slot;
+  logic         [NUM_PORTS-1:0] datareq_sent;
   out_beat_t                    return_beat;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -198,6 +200,7 @@ module cha_response
 
     assign port_rsp_valid_o[port] = rsp_valid_q[port] && port_present[port];
     assign port_rsp_o[port] = rsp_q[port];
+    assign datareq_sent[port] = rsp_fire && (rsp_q[port].opcode == RSP_COMP_DATAREQ);
 
     // Queue outbound data beats
     assign data_push[port] = return_here && (return_cmd_q.error || dbuf_rsp_rd_data_valid_i);
@@ -348,6 +351,28 @@ module cha_response
   end
 
   assign rsp_trk_dat_sent_q_o = dat_sent_q;
+
+  // Report the slots whose data request a region took, so that a failure can tell a write
+  // the region was asked for from one whose data request was still queued here
+  logic [NUM_TRACKERS-1:0] datareq_sent_vec;
+  logic [NUM_TRACKERS-1:0] datareq_sent_q;
+
+  always_comb begin
+    datareq_sent_vec = '0;
+    for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
+      if (datareq_sent[region]) datareq_sent_vec[cha_trk_t'(rsp_q[region].trk_id)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      datareq_sent_q <= '0;
+    end else begin
+      datareq_sent_q <= datareq_sent_vec;
+    end
+  end
+
+  assign rsp_trk_datareq_sent_q_o = datareq_sent_q;
 
   // Report idle regions
   always_comb begin
