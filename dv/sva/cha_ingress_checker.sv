@@ -30,6 +30,8 @@ module cha_ingress_checker
     input logic              [        BEATS-1:0]                   ing_dbuf_wr_valid_q_o,
     input cha_dbuf_wr_t      [        BEATS-1:0]                   ing_dbuf_wr_q_o,
     input logic                                                    dbuf_ing_wr_ready_q_i,
+    input logic              [ NUM_TRACKERS-1:0]                   trk_ing_dat_expect_i,
+    input logic              [ NUM_TRACKERS-1:0]                   snp_ing_dat_expect_i,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_stale_drop_o,
     input logic              [  NUM_REGIONS-1:0][DROP_COUNT_W-1:0] ing_reg_isolated_drop_o,
     input logic              [  NUM_REGIONS-1:0]                   ing_reg_credit_drop_o,
@@ -46,7 +48,9 @@ module cha_ingress_checker
     input logic              [  NUM_REGIONS-1:0]                   region_fifo_push,
     input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_return_owed,
     input logic              [  NUM_REGIONS-1:0][    CREDIT_W-1:0] region_fifo_count,
-    input logic              [        BEATS-1:0][   NUM_PORTS-1:0] dat_bank_gnt
+    input logic              [        BEATS-1:0][   NUM_PORTS-1:0] dat_bank_gnt,
+    input logic              [    NUM_PORTS-1:0]                   dat_copy,
+    input logic              [    NUM_PORTS-1:0]                   dat_unexpected_drop
 );
 
   // Stage c2 handshake
@@ -85,6 +89,37 @@ module cha_ingress_checker
 
   a_dat_one_stream :
   assert property (@(posedge clk) disable iff (!rst_n) (dat_bank_gnt[0] & dat_bank_gnt[1]) == '0);
+
+  // A tracker gets each beat number once while it expects data, so a copy changes no state
+  logic [BEATS-1:0] dbuf_push;
+  logic [NUM_TRACKERS-1:0][BEATS-1:0] beat_written_q;
+
+  assign dbuf_push = dbuf_ing_wr_ready_q_i ? ing_dbuf_wr_valid_q_o : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_written_q <= '0;
+    end else begin
+      for (int trk = 0; trk < NUM_TRACKERS; trk++) begin
+        for (int bank = 0; bank < BEATS; bank++) begin
+          if (!trk_ing_dat_expect_i[trk] && !snp_ing_dat_expect_i[trk]) begin
+            beat_written_q[trk][bank] <= 1'b0;
+          end else if (dbuf_push[bank] && (ing_dbuf_wr_q_o[bank].slot == cha_trk_t'(trk))) begin
+            beat_written_q[trk][bank] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BEATS; bank++) begin : g_beat_once
+    a_beat_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dbuf_push[bank] |-> !beat_written_q[ing_dbuf_wr_q_o[bank].slot][bank]);
+  end
+
+  c_copy_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) (dat_copy & dat_unexpected_drop) != '0);
 
   c_dbuf_two_beats :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -200,13 +235,23 @@ module cha_ingress_checker
       (home_count + int'(region_fifo_count[region]) + int'(region_return_owed[region]))
         <= int'(REGION_CREDITS));
 
+    // Full in the cycle of an enable's epoch, zero from the cycle of isolation or failure
+    logic region_live;
+
+    assign region_live = (rcm_ing_state_i[region] == REGION_ACTIVE)
+        || (rcm_ing_state_i[region] == REGION_QUIESCING);
+
     a_count_load :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (rcm_ing_epoch_i[region] != epoch_q) |-> (home_count == int'(REGION_CREDITS)));
+      (rcm_ing_epoch_i[region] != epoch_q) && region_live |-> (home_count == int'(REGION_CREDITS)));
 
     a_count_failed :
     assert property (@(posedge clk) disable iff (!rst_n)
       (rcm_ing_state_i[region] == REGION_FAILED) |-> (home_count == 0));
+
+    a_count_isolated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rcm_ing_state_i[region] == REGION_ISOLATED) |-> (home_count == 0));
 
     a_push_with_credit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,7 +280,7 @@ module cha_ingress_checker
 
     a_count_falls_on_push :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (home_count < count_past) && (rcm_ing_state_i[region] != REGION_FAILED) |-> push_past);
+      (home_count < count_past) && region_live |-> push_past);
 
     a_credit_drop :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -113,6 +113,8 @@ module cha_ingress
   logic         [   NUM_PORTS-1:0]               dat_isolated_drop;
   logic         [   NUM_PORTS-1:0]               dat_unexpected_drop;
   logic         [   NUM_PORTS-1:0]               dat_expected;
+  logic         [   NUM_PORTS-1:0]               dat_copy;
+  logic         [NUM_TRACKERS-1:0][   BEATS-1:0] beat_taken_q;
   logic         [   NUM_PORTS-1:0]               dat_candidate;
   logic         [   NUM_PORTS-1:0]               dat_gnt;
   logic         [       BEATS-1:0]               dat_gnt_valid;
@@ -387,7 +389,11 @@ module cha_ingress
 
     assign slot = dat_hold_q[port].trk_id[TRK_W-1:0];
     assign slot_in_range = (dat_hold_q[port].trk_id < TXN_ID_W'(NUM_TRACKERS));
-    assign dat_expected[port] = slot_in_range
+    // Refuse a beat number that this tracker has already taken, either in the write register
+    // now or noted earlier in the current expectation
+    assign dat_copy[port] = beat_taken_q[slot][dat_hold_q[port].beat]
+        || (dat_valid_q[dat_hold_q[port].beat] && (dat_q[dat_hold_q[port].beat].slot == slot));
+    assign dat_expected[port] = slot_in_range && !dat_copy[port]
         && ((trk_ing_dat_expect_i[slot] && (trk_ing_dat_port_i[slot] == cha_port_t'(port)))
         || (snp_ing_dat_expect_i[slot] && (snp_ing_dat_port_i[slot] == cha_port_t'(port))));
 
@@ -499,6 +505,29 @@ module cha_ingress
   always_comb begin
     dat_gnt = '0;
     for (int unsigned bank = 0; bank < BEATS; bank++) dat_gnt = dat_gnt | dat_bank_gnt[bank];
+  end
+
+  // Note the beats each tracker has taken until it expects no more data
+  // The tracker and the snoop engine count a beat only once the data buffer reports it, a few
+  // cycles after the write register, so a copy arriving in between is caught here.
+  for (genvar trk = 0; trk < NUM_TRACKERS; trk++) begin : g_beat_taken
+    logic trk_expecting;
+
+    assign trk_expecting = trk_ing_dat_expect_i[trk] || snp_ing_dat_expect_i[trk];
+
+    for (genvar bank = 0; bank < BEATS; bank++) begin : g_bank
+      logic taken_now;
+
+      assign taken_now = dat_valid_q[bank] && (dat_q[bank].slot == cha_trk_t'(trk));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          beat_taken_q[trk][bank] <= 1'b0;
+        end else if (!trk_expecting || taken_now) begin
+          beat_taken_q[trk][bank] <= trk_expecting;
+        end
+      end
+    end
   end
 
   assign ing_dbuf_wr_valid_q_o = dat_valid_q;

@@ -32,6 +32,7 @@ module cha_ingress_region_port
 
   logic gate_open;
   logic region_active;
+  logic region_live;
   logic region_failed;
   logic req_checked;
   logic fifo_push_ready;
@@ -48,16 +49,17 @@ module cha_ingress_region_port
   // Isolation gate and epoch check
   assign region_active = (state_i == REGION_ACTIVE);
   assign region_failed = (state_i == REGION_FAILED);
-  assign gate_open = init_done_i && (region_active || (state_i == REGION_QUIESCING));
+  assign region_live = region_active || (state_i == REGION_QUIESCING);
+  assign gate_open = init_done_i && region_live;
   assign req_isolated_drop_o = req_valid_i && !gate_open;
   assign req_stale_drop_o = req_valid_i && gate_open && (req_i.epoch != epoch_i);
   assign req_checked = req_valid_i && gate_open && (req_i.epoch == epoch_i);
 
   // Credit check against the count as it stands in this cycle
-  // The count is already full in the cycle the new epoch appears and already zero in the
-  // cycle the region fails, so neither waits for the register.
+  // The count is already full in the cycle the enable's epoch appears and already zero in the
+  // cycle the region is isolated or fails, so neither waits for the register.
   always_comb begin
-    if (region_failed) begin
+    if (!region_live) begin
       credit_count = '0;
     end else if (credit_refill_i) begin
       credit_count = CREDIT_W'(REGION_CREDITS);
@@ -120,7 +122,7 @@ module cha_ingress_region_port
   end
 
   // Count the credits the region holds
-  assign credit_count_load = credit_refill_i || region_failed || fifo_push_o || credit_return;
+  assign credit_count_load = credit_refill_i || !region_live || fifo_push_o || credit_return;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

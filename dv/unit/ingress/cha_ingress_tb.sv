@@ -353,9 +353,10 @@ module cha_ingress_tb;
   endfunction
 
 
-  // Credit count of this cycle: full in the first cycle of a new epoch, zero while failed
+  // Credit count of this cycle: zero while isolated or failed, full in the first cycle of an
+  // enable's epoch
   function automatic int count_now(int region);
-    if (rcm_state[region] == REGION_FAILED) return 0;
+    if ((rcm_state[region] != REGION_ACTIVE) && (rcm_state[region] != REGION_QUIESCING)) return 0;
     if (rcm_epoch[region] != count_epoch[region]) return REGION_CREDITS;
     return home_count[region];
   endfunction
@@ -757,19 +758,22 @@ module cha_ingress_tb;
   endtask
 
   // Every port streams whole lines at once; the two streams carry two beats in most cycles
+  // Each tracker expects one line, so a port sends one line for each tracker that expects its data.
   task automatic test_data_streams();
-    localparam int unsigned LINES = 24;
     localparam real RATE_TARGET = 1.8;
     int beats_before;
     int pairs_before;
     int start_cycle;
+    int lines_total;
     real rate;
-    $display("ingress: five ports stream %0d lines each into the two beat streams", LINES);
+    $display("ingress: five ports stream one line per tracker into the two beat streams");
     for (int region = 0; region < NUM_REGIONS; region++) begin
       if (rcm_state[region] != REGION_ACTIVE) enable_region(region);
     end
+    // End every expectation for a cycle, so each tracker starts a new one
     trk_ing_dat_expect = '0;
     snp_ing_dat_expect = '0;
+    step(1);
     for (int slot = 0; slot < NUM_TRACKERS; slot++) begin
       if (slot % 2 == 0) begin
         trk_ing_dat_expect[slot] = 1'b1;
@@ -782,6 +786,7 @@ module cha_ingress_tb;
     beats_before = dat_beats_out;
     pairs_before = dat_pairs_out;
     start_cycle = cycle;
+    lines_total = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       cha_dat_t beats[$];
       int slots[$];
@@ -790,11 +795,12 @@ module cha_ingress_tb;
             (snp_ing_dat_expect[slot] && snp_ing_dat_port[slot] == cha_port_t'(port)))
           slots.push_back(slot);
       end
-      for (int line = 0; line < LINES; line++) begin
+      lines_total += slots.size();
+      foreach (slots[line]) begin
         for (int beat_num = 0; beat_num < BEATS; beat_num++) begin
           cha_dat_t beat;
           beat = '0;
-          beat.trk_id = TXN_ID_W'(slots[line % slots.size()]);
+          beat.trk_id = TXN_ID_W'(slots[line]);
           beat.beat = BEAT_W'(beat_num);
           beat.byte_en = BE_W'({$urandom(), $urandom()});
           beat.poison = POISON_W'($urandom());
@@ -818,10 +824,76 @@ module cha_ingress_tb;
     $display("ingress: %0d beats in %0d cycles (%0.2f a cycle), %0d pairs with two beats",
              dat_beats_out - beats_before, cycle - start_cycle, rate,
              dat_pairs_out - pairs_before);
-    check(dat_beats_out - beats_before == NUM_PORTS * 2 * LINES, "every streamed beat arrived");
+    check(dat_beats_out - beats_before == 2 * lines_total, "every streamed beat arrived");
     check(rate >= RATE_TARGET, $sformatf("at least %0.1f beats a cycle", RATE_TARGET));
     trk_ing_dat_expect = '0;
     snp_ing_dat_expect = '0;
+  endtask
+
+  // A second beat with a beat number already received is dropped as unexpected, both right
+  // behind the first and once the first has gone on, and a new expectation takes it again
+  task automatic test_data_copies();
+    localparam int unsigned COPY_SLOT = 5;
+    cha_dat_t line_beats[$];
+    cha_dat_t beat;
+    $display("ingress: copies of received beats");
+    if (rcm_state[1] != REGION_ACTIVE) enable_region(1);
+    trk_ing_dat_expect = '0;
+    snp_ing_dat_expect = '0;
+    step(1);
+    for (int round = 0; round < 2; round++) begin
+      int port;
+      port = (round == 0) ? 1 : HOST_PORT;
+      if (round == 0) begin
+        trk_ing_dat_expect[COPY_SLOT] = 1'b1;
+        trk_ing_dat_port[COPY_SLOT]   = cha_port_t'(port);
+      end else begin
+        snp_ing_dat_expect[COPY_SLOT] = 1'b1;
+        snp_ing_dat_port[COPY_SLOT]   = cha_port_t'(port);
+      end
+      line_beats.delete();
+      for (int copy = 0; copy < 3; copy++) begin
+        beat = '0;
+        beat.trk_id = TXN_ID_W'(COPY_SLOT);
+        beat.beat = (copy == 2) ? BEAT_W'(1) : BEAT_W'(0);
+        beat.byte_en = '1;
+        beat.data = DATA_W'({$urandom(), $urandom(), copy});
+        beat.epoch = (port < NUM_REGIONS) ? rcm_epoch[port] : '0;
+        if (copy == 1) begin
+          expect_error(ERR_UNEXP_DATA);
+        end else begin
+          expected_dat[port].push_back('{slot: cha_trk_t'(COPY_SLOT), beat: beat.beat,
+                                       byte_en: beat.byte_en, poison: beat.poison,
+                                       data: beat.data});
+        end
+        line_beats.push_back(beat);
+      end
+      send_dat_stream(port, line_beats);
+      wait_drained();
+
+      // Copies of both beats long after the line arrived
+      for (int beat_num = 0; beat_num < BEATS; beat_num++) begin
+        beat.beat = BEAT_W'(beat_num);
+        expect_error(ERR_UNEXP_DATA);
+        send_dat(port, beat);
+      end
+      wait_drained();
+
+      // A new expectation of the tracker takes beat 0 again
+      trk_ing_dat_expect = '0;
+      snp_ing_dat_expect = '0;
+      step(1);
+      trk_ing_dat_expect[COPY_SLOT] = 1'b1;
+      trk_ing_dat_port[COPY_SLOT]   = cha_port_t'(port);
+      beat.beat = '0;
+      expected_dat[port].push_back('{slot: cha_trk_t'(COPY_SLOT), beat: beat.beat,
+                                   byte_en: beat.byte_en, poison: beat.poison, data: beat.data});
+      send_dat(port, beat);
+      wait_drained();
+      trk_ing_dat_expect = '0;
+      snp_ing_dat_expect = '0;
+      step(1);
+    end
   endtask
 
   // Responses and data beats with a stale epoch are dropped, counted and logged
@@ -1328,6 +1400,7 @@ module cha_ingress_tb;
     test_responses();
     test_data();
     test_data_streams();
+    test_data_copies();
     test_stale_messages();
     test_mixed();
     test_txn_table();
