@@ -61,13 +61,26 @@ module cha_region_ctrl_checker
       (state_past == REGION_FAILED) |->
         (state == REGION_FAILED) || (state == REGION_ACTIVE));
 
-    // Enable moves to the next epoch, refills credits and latches the windows
+    // Enable and isolation move to the next epoch, enable refills credits and latches the windows
     a_epoch_at_enable :
     assert property (@(posedge clk) disable iff (!rst_n) (rcm_epoch_o[region] != $past(
         rcm_epoch_o[region]
     )) |-> (rcm_epoch_o[region] == $past(
         rcm_epoch_o[region]
-    ) + 1'b1) && (state == REGION_ACTIVE) && (state_past != REGION_ACTIVE));
+    ) + 1'b1) && (((state == REGION_ACTIVE) && (state_past != REGION_ACTIVE)) ||
+                  ((state == REGION_ISOLATED) && (state_past == REGION_QUIESCING))));
+
+    a_epoch_at_isolation :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (state_past == REGION_QUIESCING) && (state == REGION_ISOLATED) |->
+        (rcm_epoch_o[region] == $past(
+        rcm_epoch_o[region]
+    ) + 1'b1));
+
+    a_epoch_kept_failed :
+    assert property (@(posedge clk) disable iff (!rst_n) (state == REGION_FAILED) |-> $stable(
+        rcm_epoch_o[region]
+    ));
 
     a_refill_at_enable :
     assert property (@(posedge clk) disable iff (!rst_n)

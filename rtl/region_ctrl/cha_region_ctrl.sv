@@ -40,6 +40,7 @@ module cha_region_ctrl
     logic scrub_done_d;
     logic refill_q;
     logic pass_done;
+    logic isolate;
     logic expire;
     logic drained;
     logic enable_ok;
@@ -62,6 +63,7 @@ module cha_region_ctrl
       joined_d = joined_q;
       scrub_done_d = scrub_done_q;
       pass_done = 1'b0;
+      isolate = 1'b0;
       walk_join = 1'b0;
       unique case (state_q)
         REGION_ISOLATED: begin
@@ -90,6 +92,7 @@ module cha_region_ctrl
           end else if (drained) begin
             state_d   = REGION_ISOLATED;
             pass_done = 1'b1;
+            isolate   = 1'b1;
           end
         end
         REGION_FAILED: begin
@@ -119,13 +122,22 @@ module cha_region_ctrl
       end
     end
 
-    // Epoch and windows change only at enable
+    // Move the epoch on at enable and at isolation
+    // The change at isolation zeroes the credits that the region still holds, because the
+    // region sees nothing else of the isolation at its port.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        epoch_q  <= '0;
+        epoch_q <= '0;
+      end else if (enable_ok || isolate) begin
+        epoch_q <= epoch_q + 1'b1;
+      end
+    end
+
+    // Latch the windows at enable
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         window_q <= '0;
       end else if (enable_ok) begin
-        epoch_q  <= epoch_q + 1'b1;
         window_q <= reg_rcm_window_i[region];
       end
     end

@@ -204,6 +204,7 @@ module cha_top
   cha_rsp_cmd_t      trk_rsp_cmd;
   logic [NUM_PORTS-1:0]                 rsp_trk_port_ready;
   logic [NUM_TRACKERS-1:0]              rsp_trk_dat_sent_q;
+  logic [NUM_TRACKERS-1:0]              rsp_trk_datareq_sent_q;
   logic              walk_trk_spawn_valid;
   cha_spawn_t        walk_trk_spawn;
   logic              trk_walk_spawn_ready;
@@ -356,6 +357,7 @@ module cha_top
     .trk_rsp_cmd_o            (trk_rsp_cmd),
     .rsp_trk_port_ready_i     (rsp_trk_port_ready),
     .rsp_trk_dat_sent_q_i     (rsp_trk_dat_sent_q),
+    .rsp_trk_datareq_sent_q_i (rsp_trk_datareq_sent_q),
     .walk_trk_spawn_valid_i   (walk_trk_spawn_valid),
     .walk_trk_spawn_i         (walk_trk_spawn),
     .trk_walk_spawn_ready_o   (trk_walk_spawn_ready),
@@ -513,6 +515,7 @@ module cha_top
     .port_dat_ready_i        (port_dat_out_ready),
     .port_dat_o              (port_dat_out),
     .rsp_trk_dat_sent_q_o    (rsp_trk_dat_sent_q),
+    .rsp_trk_datareq_sent_q_o(rsp_trk_datareq_sent_q),
     .rcm_rsp_state_i         (rcm_state),
     .rsp_rcm_idle_o          (rsp_rcm_idle)
   );

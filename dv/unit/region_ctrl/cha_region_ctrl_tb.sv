@@ -492,17 +492,21 @@ module cha_region_ctrl_tb;
     check(lines_owned(0) == 0, "restarted scrub covers every set");
   endtask
 
-  // Epoch wraps after four enables
+  // Epoch wraps, moved on once by each enable and once by each isolation
   task automatic test_epoch_wrap();
     cha_epoch_t epoch_start;
+    cha_epoch_t epoch_enabled;
     $display("region: epoch wrap");
     epoch_start = rcm_epoch[NUM_REGIONS-1];
     for (int reload = 0; reload < 5; reload++) begin
       enable(NUM_REGIONS - 1);
+      epoch_enabled = rcm_epoch[NUM_REGIONS-1];
       command(reg_rcm_quiesce, NUM_REGIONS - 1);
+      check(rcm_epoch[NUM_REGIONS-1] == epoch_enabled, "epoch kept at the quiesce command");
       wait_state(NUM_REGIONS - 1, REGION_ISOLATED, 20 * SF_SETS, "reload");
+      check(rcm_epoch[NUM_REGIONS-1] == epoch_enabled + 1'b1, "next epoch at isolation");
     end
-    check(rcm_epoch[NUM_REGIONS-1] == epoch_start + cha_epoch_t'(5), "epoch counts modulo 4");
+    check(rcm_epoch[NUM_REGIONS-1] == epoch_start + cha_epoch_t'(10), "epoch counts modulo 4");
   endtask
 
   // Main sequence
