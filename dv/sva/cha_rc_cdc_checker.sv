@@ -35,15 +35,28 @@ module cha_rc_cdc_checker
     input logic                            req_pop_valid,
     input logic                            queue_write,
     input logic                            queue_ready,
+    input logic                            req_push_fire,
+    input logic                            req_wr_held,
     input logic            [    PTR_W-1:0] req_wr_gray,
-    input logic            [    PTR_W-1:0] req_wr_bin,
     input logic            [    PTR_W-1:0] req_rd_gray,
-    input logic            [    PTR_W-1:0] req_rd_bin,
     input logic            [    PTR_W-1:0] rsp_wr_gray,
-    input logic            [    PTR_W-1:0] rsp_wr_bin,
-    input logic            [    PTR_W-1:0] rsp_rd_gray,
-    input logic            [    PTR_W-1:0] rsp_rd_bin
+    input logic            [    PTR_W-1:0] rsp_rd_gray
 );
+
+  function automatic logic [PTR_W-1:0] to_binary(logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] binary;
+    binary[PTR_W-1] = gray[PTR_W-1];
+    for (int bit_index = PTR_W - 2; bit_index >= 0; bit_index--) begin
+      binary[bit_index] = binary[bit_index+1] ^ gray[bit_index];
+    end
+    return binary;
+  endfunction
+
+  logic [PTR_W-1:0] req_wr_position;
+  logic [PTR_W-1:0] req_rd_position;
+
+  assign req_wr_position = to_binary(req_wr_gray) + PTR_W'(req_wr_held);
+  assign req_rd_position = to_binary(req_rd_gray);
 
   // Gray pointers move by one bit at most on each edge of their own clock
   a_req_wr_gray :
@@ -69,11 +82,48 @@ module cha_rc_cdc_checker
   // Occupancy of each FIFO stays between empty and full
   a_req_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n || !fab_ptr_rst_n)
-      PTR_W'(req_wr_bin - req_rd_bin) <= PTR_W'(RC_CDC_DEPTH));
+      PTR_W'(req_wr_position - req_rd_position) <= PTR_W'(RC_CDC_DEPTH));
 
   a_rsp_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n || !fab_ptr_rst_n)
-      PTR_W'(rsp_wr_bin - rsp_rd_bin) <= PTR_W'(RC_CDC_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !fab_ptr_rst_n) PTR_W'(to_binary(
+      rsp_wr_gray
+  ) - to_binary(
+      rsp_rd_gray
+  )) <= PTR_W'(RC_CDC_DEPTH));
+
+  // A request is written and committed on consecutive fabric edges, and never during a port reset
+  a_req_commit_follows_write :
+  assert property (@(posedge fab_clk) disable iff (!fab_ptr_rst_n) req_wr_held
+      |-> fab_port_rst_n && $past(
+      req_push_fire
+  ));
+
+  // Mark the entry written on the last fabric edge before the port reset asserts
+  // The mark holds until a request of the new fabric writes the same place.
+  logic             req_written_q;
+  logic [PTR_W-1:0] req_written_position_q;
+  logic             doomed_q;
+  logic [PTR_W-1:0] doomed_position_q;
+
+  always @(posedge fab_clk or negedge fab_port_rst_n) begin
+    if (!fab_port_rst_n) begin
+      if (!rst_n) begin
+        doomed_q <= 1'b0;
+      end else if (req_written_q) begin
+        doomed_q <= 1'b1;
+        doomed_position_q <= req_written_position_q;
+      end
+    end else begin
+      req_written_q <= req_push_fire;
+      req_written_position_q <= req_wr_position;
+      if (req_push_fire && (req_wr_position == doomed_position_q)) doomed_q <= 1'b0;
+    end
+  end
+
+  // An entry written in the cycle in which a fabric reset asserts never reaches the core
+  a_reset_entry_never_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) cdc_pipe_req_valid && pipe_cdc_req_ready
+      |-> !(doomed_q && (req_rd_position == doomed_position_q)));
 
   // The response buffer writes the FIFO only when it has room, and its tag queue never fills
   a_rsp_fifo_room :
@@ -199,12 +249,10 @@ bind cha_rc_cdc cha_rc_cdc_checker u_cha_rc_cdc_checker (
     .req_pop_valid     (req_pop_valid),
     .queue_write       (u_rsp_buffer.write),
     .queue_ready       (u_rsp_buffer.queue_ready),
+    .req_push_fire     (u_req_fifo.push_fire),
+    .req_wr_held       (u_req_fifo.wr_held),
     .req_wr_gray       (u_req_fifo.wr_gray_q),
-    .req_wr_bin        (u_req_fifo.wr_bin_q),
     .req_rd_gray       (u_req_fifo.rd_gray_q),
-    .req_rd_bin        (u_req_fifo.rd_bin_q),
     .rsp_wr_gray       (u_rsp_fifo.wr_gray_q),
-    .rsp_wr_bin        (u_rsp_fifo.wr_bin_q),
-    .rsp_rd_gray       (u_rsp_fifo.rd_gray_q),
-    .rsp_rd_bin        (u_rsp_fifo.rd_bin_q)
+    .rsp_rd_gray       (u_rsp_fifo.rd_gray_q)
 );

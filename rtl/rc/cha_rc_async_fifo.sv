@@ -3,10 +3,15 @@
 module cha_rc_async_fifo #(
     parameter type T = logic,
     parameter int unsigned DEPTH = 16,
+    parameter bit COMMIT_STAGE = 1'b0,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               wr_clk,
     input  logic               wr_rst_n,
+    // The write port reset is read only with COMMIT_STAGE
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic               wr_port_rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic               push_valid_i,
     output logic               push_ready_o,
     input  T                   push_data_i,
@@ -22,6 +27,7 @@ module cha_rc_async_fifo #(
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = INDEX_W + 1;
+  localparam logic [PTR_W-1:0] GRAY_LAP = PTR_W'(3) << (PTR_W - 2);
 
   // Require a power-of-two depth, because the Gray pointers wrap by overflow
   if ((DEPTH < 2) || ((1 << INDEX_W) != DEPTH)) begin : g_depth_check
@@ -41,20 +47,34 @@ module cha_rc_async_fifo #(
     return binary;
   endfunction
 
+  function automatic logic [PTR_W-1:0] gray_step(logic [PTR_W-1:0] gray);
+    return to_gray(to_binary(gray) + 1'b1);
+  endfunction
+
+  // Entries are addressed by the Gray pointer itself. Its low bits with the top two folded into
+  // one are a permutation of the binary index, which keeps the binary chain off the read path.
+  function automatic logic [INDEX_W-1:0] slot(logic [PTR_W-1:0] gray);
+    logic [INDEX_W-1:0] index;
+    index = gray[INDEX_W-1:0];
+    index[INDEX_W-1] = gray[PTR_W-1] ^ gray[PTR_W-2];
+    return index;
+  endfunction
+
   T     [DEPTH-1:0] storage_q;
 
-  logic [PTR_W-1:0] wr_bin_q;
+  // Each pointer is one Gray register, so an enable that changes at its clock edge can only
+  // leave the old or the new value
   logic [PTR_W-1:0] wr_gray_q;
-  logic [PTR_W-1:0] wr_bin_next;
+  logic [PTR_W-1:0] wr_gray_next;
+  logic [PTR_W-1:0] wr_write_gray;
   logic [PTR_W-1:0] rd_gray_wr_sync;
   logic [PTR_W-1:0] wr_used;
+  logic             wr_held;
+  logic             wr_advance;
   logic             push_fire;
 
-  logic [PTR_W-1:0] rd_bin_q;
   logic [PTR_W-1:0] rd_gray_q;
-  logic [PTR_W-1:0] rd_bin_next;
   logic [PTR_W-1:0] wr_gray_rd_sync;
-  logic [PTR_W-1:0] rd_used;
   logic             pop_fire;
 
   // Write side
@@ -67,27 +87,47 @@ module cha_rc_async_fifo #(
       .data_o(rd_gray_wr_sync)
   );
 
-  assign wr_used = wr_bin_q - to_binary(rd_gray_wr_sync);
-  assign push_ready_o = (wr_used != PTR_W'(DEPTH));
+  assign wr_gray_next = gray_step(wr_gray_q);
+  assign wr_write_gray = wr_held ? wr_gray_next : wr_gray_q;
+  assign wr_used = to_binary(wr_write_gray) - to_binary(rd_gray_wr_sync);
+  assign push_ready_o = (wr_write_gray != (rd_gray_wr_sync ^ GRAY_LAP));
   assign push_fire = push_valid_i && push_ready_o;
-  assign wr_bin_next = wr_bin_q + 1'b1;
   assign wr_free_o = COUNT_W'(DEPTH) - COUNT_W'(wr_used);
-  assign wr_empty_o = (wr_used == '0);
+  assign wr_empty_o = (wr_write_gray == rd_gray_wr_sync);
+
+  // Commit each entry on the write clock edge after the one that wrote it
+  // The commit flag clears at once with the write port's reset, so an entry written on an edge
+  // that the reset meets is never committed, whatever its flops settled to.
+  if (COMMIT_STAGE) begin : g_commit
+    logic held_q;
+
+    always_ff @(posedge wr_clk or negedge wr_port_rst_n) begin
+      if (!wr_port_rst_n) begin
+        held_q <= 1'b0;
+      end else begin
+        held_q <= push_fire;
+      end
+    end
+
+    assign wr_held = held_q;
+    assign wr_advance = held_q;
+  end else begin : g_no_commit
+    assign wr_held = 1'b0;
+    assign wr_advance = push_fire;
+  end
 
   always_ff @(posedge wr_clk or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_bin_q  <= '0;
       wr_gray_q <= '0;
-    end else if (push_fire) begin
-      wr_bin_q  <= wr_bin_next;
-      wr_gray_q <= to_gray(wr_bin_next);
+    end else if (wr_advance) begin
+      wr_gray_q <= wr_gray_next;
     end
   end
 
   // Keep the entries as separate registers, because the read side reads them asynchronously
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
     logic entry_write;
-    assign entry_write = push_fire && (wr_bin_q[INDEX_W-1:0] == INDEX_W'(entry));
+    assign entry_write = push_fire && (slot(wr_write_gray) == INDEX_W'(entry));
 
     always_ff @(posedge wr_clk) begin
       if (entry_write) storage_q[entry] <= push_data_i;
@@ -104,20 +144,16 @@ module cha_rc_async_fifo #(
       .data_o(wr_gray_rd_sync)
   );
 
-  assign rd_used = to_binary(wr_gray_rd_sync) - rd_bin_q;
-  assign pop_valid_o = (rd_used != '0);
+  assign pop_valid_o = (wr_gray_rd_sync != rd_gray_q);
   assign pop_fire = pop_valid_o && pop_ready_i;
-  assign rd_bin_next = rd_bin_q + 1'b1;
-  assign rd_count_o = COUNT_W'(rd_used);
-  assign pop_data_o = storage_q[rd_bin_q[INDEX_W-1:0]];
+  assign rd_count_o = COUNT_W'(to_binary(wr_gray_rd_sync) - to_binary(rd_gray_q));
+  assign pop_data_o = storage_q[slot(rd_gray_q)];
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_bin_q  <= '0;
       rd_gray_q <= '0;
     end else if (pop_fire) begin
-      rd_bin_q  <= rd_bin_next;
-      rd_gray_q <= to_gray(rd_bin_next);
+      rd_gray_q <= gray_step(rd_gray_q);
     end
   end
 

@@ -53,7 +53,6 @@ module cha_rc_cdc
   logic                            rsp_push_ready;
   logic            [  COUNT_W-1:0] req_core_count;
   logic            [  COUNT_W-1:0] req_fab_free;
-  logic                            req_fab_empty;
   logic            [  COUNT_W-1:0] rsp_fab_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -64,6 +63,7 @@ module cha_rc_cdc
   logic                            fab_open;
   logic                            fab_enable;
   logic                            fab_port_ready_q;
+  logic                            req_fab_empty;
   logic                            req_push_ready;
   logic                            rsp_pop_valid;
   logic                            rsp_pop_ready;
@@ -138,23 +138,27 @@ module cha_rc_cdc
   end
 
   // Request FIFO, fabric to core
+  // Its entries commit a fabric cycle after the write, so a fabric reset drops the entry of the
+  // edge it meets.
   cha_rc_async_fifo #(
-      .T    (cha_rc_acc_req_t),
-      .DEPTH(RC_CDC_DEPTH)
+      .T           (cha_rc_acc_req_t),
+      .DEPTH       (RC_CDC_DEPTH),
+      .COMMIT_STAGE(1'b1)
   ) u_req_fifo (
-      .wr_clk      (fab_clk),
-      .wr_rst_n    (fab_ptr_rst_n),
-      .push_valid_i(acc_req_valid_i && fab_open && fab_enable),
-      .push_ready_o(req_push_ready),
-      .push_data_i (acc_req_i),
-      .wr_free_o   (req_fab_free),
-      .wr_empty_o  (req_fab_empty),
-      .rd_clk      (clk),
-      .rd_rst_n    (rst_n),
-      .pop_valid_o (req_pop_valid),
-      .pop_ready_i (req_pop_ready),
-      .pop_data_o  (cdc_pipe_req_o),
-      .rd_count_o  (req_core_count)
+      .wr_clk       (fab_clk),
+      .wr_rst_n     (fab_ptr_rst_n),
+      .wr_port_rst_n(fab_port_rst_n),
+      .push_valid_i (acc_req_valid_i && fab_open && fab_enable),
+      .push_ready_o (req_push_ready),
+      .push_data_i  (acc_req_i),
+      .wr_free_o    (req_fab_free),
+      .wr_empty_o   (req_fab_empty),
+      .rd_clk       (clk),
+      .rd_rst_n     (rst_n),
+      .pop_valid_o  (req_pop_valid),
+      .pop_ready_i  (req_pop_ready),
+      .pop_data_o   (cdc_pipe_req_o),
+      .rd_count_o   (req_core_count)
   );
 
   // Discard the old fabric's requests while held
@@ -196,22 +200,24 @@ module cha_rc_cdc
 
   // Response FIFO, core to fabric
   cha_rc_async_fifo #(
-      .T    (cha_rc_acc_rsp_t),
-      .DEPTH(RC_CDC_DEPTH)
+      .T           (cha_rc_acc_rsp_t),
+      .DEPTH       (RC_CDC_DEPTH),
+      .COMMIT_STAGE(1'b0)
   ) u_rsp_fifo (
-      .wr_clk      (clk),
-      .wr_rst_n    (rst_n),
-      .push_valid_i(buffer_valid),
-      .push_ready_o(rsp_push_ready),
-      .push_data_i (buffer_rsp),
-      .wr_free_o   (rsp_free),
-      .wr_empty_o  (rsp_fifo_empty),
-      .rd_clk      (fab_clk),
-      .rd_rst_n    (fab_ptr_rst_n),
-      .pop_valid_o (rsp_pop_valid),
-      .pop_ready_i (rsp_pop_ready),
-      .pop_data_o  (acc_rsp_o),
-      .rd_count_o  (rsp_fab_count)
+      .wr_clk       (clk),
+      .wr_rst_n     (rst_n),
+      .wr_port_rst_n(rst_n),
+      .push_valid_i (buffer_valid),
+      .push_ready_o (rsp_push_ready),
+      .push_data_i  (buffer_rsp),
+      .wr_free_o    (rsp_free),
+      .wr_empty_o   (rsp_fifo_empty),
+      .rd_clk       (fab_clk),
+      .rd_rst_n     (fab_ptr_rst_n),
+      .pop_valid_o  (rsp_pop_valid),
+      .pop_ready_i  (rsp_pop_ready),
+      .pop_data_o   (acc_rsp_o),
+      .rd_count_o   (rsp_fab_count)
   );
 
   // Fabric port
@@ -241,7 +247,7 @@ module cha_rc_cdc
     if (!fab_port_rst_n) begin
       fab_port_ready_q <= 1'b0;
     end else begin
-      fab_port_ready_q <= fab_open && fab_enable;
+      fab_port_ready_q <= (fab_open && fab_enable) || !req_fab_empty;
     end
   end
 
@@ -257,7 +263,8 @@ module cha_rc_cdc
   // Status
   // Port ready reads 1 one cycle longer than the fabric's view, and while a request it took
   // waits in the FIFO, so that software never sees the port closed and the count at 0 while
-  // an accepted request is still on its way.
+  // an accepted request is still on its way. The fabric's view also holds while its FIFO is
+  // not empty, which covers the fabric cycle before a request commits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fab_ready_core_q <= 1'b0;

@@ -126,6 +126,12 @@ module cha_rc_cdc_tb;
   time answer_time;
   time deliver_time;
   bit wait_first_accept = 1'b0;
+  // Offer no request past this count of accepted requests, 0 for no limit
+  longint unsigned acc_stop_at = 0;
+  cha_rc_acc_req_t last_accepted_req;
+  // The request written on the edge that a placed fabric reset meets
+  cha_rc_acc_req_t racing_req;
+  bit racing_req_set = 1'b0;
 
   // Drop every request of the accelerator, as its own reset does
   function automatic void acc_forget();
@@ -160,7 +166,11 @@ module cha_rc_cdc_tb;
   // Offer a new request if traffic is on and a tag is free
   task automatic acc_offer();
     cha_rc_tag_t tag;
-    if (acc_send && ($urandom_range(99) < acc_valid_pct) && free_tag(tag)) begin
+    if (acc_send && ((acc_stop_at == 0) || (accepted < acc_stop_at)) && ($urandom_range(
+            99
+        ) < acc_valid_pct) && free_tag(
+            tag
+        )) begin
       acc_req_valid <= 1'b1;
       acc_req <= new_request(tag);
     end else begin
@@ -199,6 +209,7 @@ module cha_rc_cdc_tb;
       end
       acc_busy[acc_req.tag] = 1'b1;
       acc_expected[acc_req.tag] = acc_req;
+      last_accepted_req = acc_req;
       acc_outstanding++;
       sent_q.push_back('{req: acc_req, generation: generation});
       accepted++;
@@ -234,6 +245,9 @@ module cha_rc_cdc_tb;
   int unsigned pipe_slow_delay = 0;
   longint unsigned old_taken = 0;
   longint unsigned old_answered = 0;
+  longint unsigned pipe_takes = 0;
+  longint unsigned new_takes = 0;
+  longint unsigned late_takes = 0;
 
   function automatic int unsigned old_pending();
     int unsigned count = 0;
@@ -274,6 +288,13 @@ module cha_rc_cdc_tb;
     end else begin
       if (cdc_pipe_req_valid && pipe_cdc_req_ready) begin
         take_time = $time;
+        pipe_takes++;
+        if (cycle - reset_cycle > OLD_TAKE_LIMIT) late_takes++;
+        if (cdc_pipe_req.data[63:32] == generation) new_takes++;
+        check(!racing_req_set || (cdc_pipe_req != racing_req), $sformatf(
+              "the request written on the edge of the fabric reset reached the pipeline (seq %0d)",
+              racing_req.data[31:0]
+              ));
         pipe_take(cdc_pipe_req);
       end
       if (pipe_cdc_rsp_valid) answer_time = $time;
@@ -494,6 +515,157 @@ module cha_rc_cdc_tb;
     drain("rate");
   endtask
 
+  // Pointer registers a fabric reset can leave when it meets a push or pop edge
+  // Define CHA_RC_FIFO_BINARY_POINTER to place them in a FIFO that keeps a binary and a Gray
+  // register for each pointer, where the binary register can split. A FIFO with one Gray
+  // register per pointer can only be left at the old or the new pointer.
+  function automatic logic [4:0] gray_of(int unsigned position);
+    return 5'(position) ^ (5'(position) >> 1);
+  endfunction
+
+`ifdef CHA_RC_FIFO_BINARY_POINTER
+  localparam int unsigned PUSHES_BEFORE_RESET = 1;
+`else
+  localparam int unsigned PUSHES_BEFORE_RESET = 2;
+`endif
+
+  logic [4:0] placed_binary;
+  logic [4:0] placed_gray;
+
+  task automatic place_pointer(bit rsp_side, int unsigned old_position, bit take_new);
+`ifdef CHA_RC_FIFO_BINARY_POINTER
+    // The write pointer keeps bits [2:0] of the new value beside bit 3 of the old one, the read
+    // pointer the whole new binary value beside the old Gray value
+    placed_binary = rsp_side ? 5'(old_position + 1) : 5'(old_position + 1) & 5'b10111;
+    placed_gray   = gray_of(old_position);
+    if (rsp_side) begin
+      force dut.u_rsp_fifo.rd_bin_q = placed_binary;
+      force dut.u_rsp_fifo.rd_gray_q = placed_gray;
+    end else begin
+      force dut.u_req_fifo.wr_bin_q = placed_binary;
+      force dut.u_req_fifo.wr_gray_q = placed_gray;
+    end
+    #1;
+    release dut.u_rsp_fifo.rd_bin_q;
+    release dut.u_rsp_fifo.rd_gray_q;
+    release dut.u_req_fifo.wr_bin_q;
+    release dut.u_req_fifo.wr_gray_q;
+`else
+    placed_gray = gray_of(old_position + take_new);
+    if (rsp_side) force dut.u_rsp_fifo.rd_gray_q = placed_gray;
+    else force dut.u_req_fifo.wr_gray_q = placed_gray;
+    #1;
+    release dut.u_rsp_fifo.rd_gray_q;
+    release dut.u_req_fifo.wr_gray_q;
+`endif
+  endtask
+
+  // Restart the crossing with both pointers at 0, then pass a number of requests through it
+  task automatic pointers_to(int unsigned position, string name);
+    drain(name);
+    @(negedge clk) rst_n = 1'b0;
+    generation++;
+    reset_cycle = cycle;
+    acc_forget();
+    sent_q.delete();
+    home_cycles(5);
+    @(negedge clk) rst_n = 1'b1;
+    acc_valid_pct = 90;
+    acc_ready_pct = 80;
+    pipe_ready_pct = 80;
+    pipe_delay_max = 10;
+    acc_stop_at = accepted + position;
+    acc_send = 1'b1;
+    while (accepted < acc_stop_at) @(posedge clk);
+    drain(name);
+    acc_stop_at = 0;
+    check(dut.u_req_fifo.rd_gray_q == gray_of(position), $sformatf(
+          "%s: request FIFO read pointer not at %0d", name, position));
+  endtask
+
+  // Pass requests at full rate and stop on the edge that accepts the last
+  task automatic push_and_stop(int unsigned count);
+    acc_valid_pct = 100;
+    acc_stop_at = accepted + count;
+    acc_send = 1'b1;
+    do begin
+      @(posedge fab_clk);
+      #1;
+    end while (accepted < acc_stop_at);
+    acc_send = 1'b0;
+    acc_stop_at = 0;
+  endtask
+
+  // A fabric reset that meets the edge moving a pointer from 23 to 24, placed as the registers
+  // it can leave, then one request of the new accelerator
+  // With rsp_side clear the reset meets the push of the request written at 23 (at 24 with a
+  // commit stage); set, it meets the pop of one old response waiting at 23.
+  task automatic placed_reset_race(bit rsp_side, bit take_new, string name);
+    longint unsigned takes_before;
+    longint unsigned new_before;
+    longint unsigned late_before;
+    longint unsigned delivered_before;
+    int unsigned waited;
+    $display("cdc: %s", name);
+    pointers_to(23, name);
+    pipe_ready_pct = 100;
+    pipe_delay_max = 0;
+    if (rsp_side) begin
+      // Leave one response in the response FIFO behind a stalled accelerator
+      acc_ready_pct = 0;
+      push_and_stop(1);
+      while (!dut.rsp_pop_valid) @(posedge fab_clk);
+      #1;
+    end else begin
+      push_and_stop(PUSHES_BEFORE_RESET);
+      racing_req = last_accepted_req;
+      racing_req_set = 1'b1;
+    end
+    // Fabric edges fall at least 2 time units from home edges, so the placed values are in the
+    // registers before the core samples them
+    takes_before = pipe_takes;
+    new_before = new_takes;
+    late_before = late_takes;
+    delivered_before = delivered;
+
+    fab_rst_n = 1'b0;
+    place_pointer(rsp_side, 23, take_new);
+    fab_cycles(4);
+    @(negedge fab_clk) fab_rst_n = 1'b1;
+    acc_ready_pct = 100;
+
+    // The request offered during the reset must be accepted once the hold ends
+    wait_first_accept = 1'b1;
+    waited = 0;
+    while (wait_first_accept && (waited < 5000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!wait_first_accept, $sformatf("%s: the port stays closed after the reset", name));
+    drain(name);
+    home_cycles(100);
+    racing_req_set = 1'b0;
+    $display(
+        "cdc: %s: %0d requests taken after the reset, %0d of the new accelerator, %0d after the hold began, %0d responses delivered",
+        name, pipe_takes - takes_before, new_takes - new_before, late_takes - late_before,
+        delivered - delivered_before);
+    check(new_takes - new_before == 1, $sformatf(
+          "%s: %0d requests of the new accelerator taken, expected exactly 1",
+          name,
+          new_takes - new_before
+          ));
+    check(late_takes - late_before == 1, $sformatf(
+          "%s: %0d requests taken after the hold began, expected the new one alone",
+          name,
+          late_takes - late_before
+          ));
+    check(delivered - delivered_before == 1, $sformatf(
+          "%s: %0d responses delivered to the new accelerator, expected 1",
+          name,
+          delivered - delivered_before
+          ));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     fab_rst_n = 1'b0;
@@ -585,6 +757,18 @@ module cha_rc_cdc_tb;
     check(!cdc_regs_port_ready && (cdc_regs_reqs == '0), "disabled port reads idle");
     regs_cdc_fab_enable = 1'b1;
     drain("disabled port");
+
+    // Fabric resets placed on a pointer's moving edge
+    set_ratio(90, "1.0");
+`ifdef CHA_RC_FIFO_BINARY_POINTER
+    placed_reset_race(0, 0, "reset on a push edge, binary pointer split at 16 beside Gray 23");
+    placed_reset_race(1, 0, "reset on a pop edge, binary pointer at 24 beside Gray 23");
+`else
+    placed_reset_race(0, 0, "reset on a push edge, write pointer left at 23");
+    placed_reset_race(0, 1, "reset on a push edge, write pointer left at 24");
+    placed_reset_race(1, 0, "reset on a pop edge, read pointer left at 23");
+    placed_reset_race(1, 1, "reset on a pop edge, read pointer left at 24");
+`endif
 
     $display("cdc: %0d requests accepted and %0d responses delivered in all", accepted, delivered);
     report_verdict("cha_rc_cdc_tb");
