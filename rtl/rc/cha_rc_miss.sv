@@ -706,6 +706,7 @@ module cha_rc_miss
   // Count events and report status
   always_comb begin
     events = '0;
+    events.miss = (update.act == MISS_ACT_ALLOC);
     events.error_answers = RC_EVENT_W'(beat_error_done);
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
       if (timeout_report[h]) events.timeouts = events.timeouts + 1'b1;
