@@ -9,6 +9,8 @@ class cha_rc_scoreboard;
   longint unsigned lenient_errors;
   longint unsigned forgotten;
   longint unsigned poisoned_loads;
+  // Lines of requests left in the core by a fabric reset, until the next whole reset
+  bit orphaned[cha_line_t];
   // Acceptance and response times of the last run, for rate figures
   longint unsigned first_accept_cycle;
   longint unsigned last_accept_cycle;
@@ -90,6 +92,7 @@ class cha_rc_scoreboard;
     cha_line_t touched[$];
     foreach (outstanding[tag]) begin
       forgotten++;
+      orphaned[outstanding[tag].line] = 1;
       if (outstanding[tag].opcode == ACC_STORE) begin
         bit known = 0;
         foreach (touched[i]) if (touched[i] == outstanding[tag].line) known = 1;

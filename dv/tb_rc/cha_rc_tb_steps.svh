@@ -183,6 +183,215 @@
     apb.read(RC_REG_COUNTER + APB_ADDR_W'(4 * index), value);
   endtask
 
+  // MISSES from the ports. MISSES equals the read-owns sent since the last reset or
+  // COUNTER_CLEAR, less the second read-own of an entry whose line a recall took before its
+  // waiting requests ran again. A read-own is taken as such a repeat when it comes from the entry
+  // of its line's last read-own, no other line has used that entry since, and a request of the
+  // line accepted before the line's last fill is still unanswered when the new grant or error
+  // answer arrives, because a waiting request cannot be answered earlier. An abort may end one
+  // unsent entry for each line of its home with a request in the core, a clear may fall between
+  // an allocation and its read-own, and a fabric reset hides the requests it leaves in the core,
+  // so each of them widens the expected range.
+  typedef struct {
+    int unsigned tag;
+    longint unsigned accepted;
+  } misses_request_t;
+
+  longint unsigned misses_read_owns;
+  longint unsigned misses_repeats;
+  longint unsigned misses_abort_slack;
+  longint unsigned misses_clear_slack;
+  longint unsigned misses_hidden_slack;
+  logic [RC_HOMES-1:0][EPOCH_W-1:0] misses_epoch_seen;
+  cha_line_t misses_entry_line[RC_HOMES][int unsigned];
+  logic [BEATS-1:0] misses_entry_beats[RC_HOMES][int unsigned];
+  bit misses_entry_repeat[RC_HOMES][int unsigned];
+  cha_line_t misses_entry_last_line[RC_HOMES][int unsigned];
+  int unsigned misses_line_entry[cha_line_t];
+  misses_request_t misses_before_fill[cha_line_t][$];
+
+  // Count the lines that may hold a miss entry of one home, or of every home with RC_HOMES
+  function automatic int unsigned lines_in_core(int unsigned home);
+    bit seen[cha_line_t];
+    foreach (scoreboard.outstanding[tag])
+      if (home == RC_HOMES || home_of(scoreboard.outstanding[tag].line) == home)
+        seen[scoreboard.outstanding[tag].line] = 1;
+    foreach (scoreboard.orphaned[line])
+      if (home == RC_HOMES || home_of(line) == home) seen[line] = 1;
+    return seen.size();
+  endfunction
+
+  // Record the requests of a line that its fill finds unanswered
+  function automatic void misses_fill(cha_line_t line);
+    misses_request_t request;
+    misses_before_fill[line].delete();
+    foreach (scoreboard.outstanding[tag]) begin
+      if (scoreboard.outstanding[tag].line != line) continue;
+      request.tag = tag;
+      request.accepted = scoreboard.outstanding[tag].accepted;
+      misses_before_fill[line].push_back(request);
+    end
+  endfunction
+
+  function automatic bit misses_waiting(cha_line_t line);
+    if (!misses_before_fill.exists(line)) return 0;
+    foreach (misses_before_fill[line][i]) begin
+      int unsigned tag = misses_before_fill[line][i].tag;
+      if (scoreboard.outstanding.exists(tag) && scoreboard.outstanding[tag].line == line
+          && scoreboard.outstanding[tag].accepted == misses_before_fill[line][i].accepted)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Decide whether the read-own of an entry was a repeat, then forget the entry
+  function automatic void misses_close(int unsigned home, int unsigned entry);
+    cha_line_t line = misses_entry_line[home][entry];
+    if (misses_entry_repeat[home].exists(entry)) begin
+      if (misses_waiting(line)) misses_repeats++;
+      else if (scoreboard.orphaned.exists(line)) misses_hidden_slack++;
+    end
+    misses_entry_line[home].delete(entry);
+    misses_entry_beats[home].delete(entry);
+    misses_entry_repeat[home].delete(entry);
+  endfunction
+
+  // Close the miss entries of a home that an abort ends
+  function automatic void misses_abort(int unsigned home);
+    int unsigned entries[$];
+    cha_line_t lines[$];
+    foreach (misses_entry_line[home][entry]) entries.push_back(entry);
+    foreach (entries[i]) misses_close(home, entries[i]);
+    foreach (misses_line_entry[line]) if (home_of(line) == home) lines.push_back(line);
+    foreach (lines[i]) begin
+      misses_line_entry.delete(lines[i]);
+      misses_before_fill.delete(lines[i]);
+    end
+    misses_abort_slack += lines_in_core(home);
+  endfunction
+
+  function automatic void misses_read_own(int unsigned home, cha_req_t req);
+    cha_line_t line = req.addr[ADDR_W-1:OFFSET_W];
+    int unsigned entry = int'(req.txn_id);
+    misses_read_owns++;
+
+    // Drop the line that last used this entry, which has freed since
+    if (misses_entry_last_line[home].exists(entry)) begin
+      cha_line_t last = misses_entry_last_line[home][entry];
+      if (last != line && misses_line_entry.exists(last) && misses_line_entry[last] == entry)
+        misses_line_entry.delete(last);
+    end
+
+    // Mark a possible repeat, decided at its answer
+    if (misses_line_entry.exists(line) && misses_line_entry[line] == entry
+        && (misses_waiting(line) || scoreboard.orphaned.exists(line)))
+      misses_entry_repeat[home][entry] = 1;
+    misses_line_entry[line] = entry;
+    misses_entry_last_line[home][entry] = line;
+    misses_entry_line[home][entry] = line;
+    misses_entry_beats[home][entry] = '0;
+  endfunction
+
+  // Take a grant beat; an error answer or the second beat ends the read-own
+  function automatic void misses_grant_beat(int unsigned home, cha_dat_t beat);
+    int unsigned entry = int'(beat.txn_id);
+    cha_line_t line;
+    if (!misses_entry_line[home].exists(entry)) return;
+    line = misses_entry_line[home][entry];
+    if (beat.error || beat.grant != GRANT_OWNED) begin
+      misses_close(home, entry);
+      return;
+    end
+    misses_entry_beats[home][entry][beat.beat] = 1'b1;
+    if (&misses_entry_beats[home][entry]) begin
+      misses_close(home, entry);
+      misses_fill(line);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      misses_read_owns = 0;
+      misses_repeats = 0;
+      misses_abort_slack = 0;
+      misses_clear_slack = 0;
+      misses_hidden_slack = 0;
+      for (int h = 0; h < RC_HOMES; h++) begin
+        misses_entry_line[h].delete();
+        misses_entry_beats[h].delete();
+        misses_entry_repeat[h].delete();
+        misses_entry_last_line[h].delete();
+      end
+      misses_line_entry.delete();
+      misses_before_fill.delete();
+      if (scoreboard != null) scoreboard.orphaned.delete();
+    end else if (scoreboard != null) begin
+      // Count read-owns, answers and aborts by epoch
+      for (int h = 0; h < RC_HOMES; h++) begin
+        if (home_epoch[h] != misses_epoch_seen[h]) misses_abort(h);
+        if (home_dat_in_valid[h] && home_dat_in_ready[h]
+            && !home_dat_in[h].txn_id[RC_TXN_TABLE_BIT])
+          misses_grant_beat(h, home_dat_in[h]);
+        if (home_req_valid[h] && home_req[h].opcode == OP_READ_OWN)
+          misses_read_own(h, home_req[h]);
+      end
+
+      // Count aborts and clears by register
+      if (u_apb_if.psel && u_apb_if.penable && u_apb_if.pwrite && u_apb_if.pstrb[0]) begin
+        if (u_apb_if.paddr == RC_REG_HOME_CMD)
+          for (int h = 0; h < RC_HOMES; h++) if (u_apb_if.pwdata[h]) misses_abort(h);
+        if (u_apb_if.paddr == RC_REG_COUNTER_CLEAR && u_apb_if.pwdata[0]) begin
+          misses_read_owns = 0;
+          misses_repeats = 0;
+          misses_abort_slack = 0;
+          misses_hidden_slack = 0;
+          misses_clear_slack += lines_in_core(RC_HOMES);
+
+          // Drop open repeats, whose read-owns went out before the clear
+          for (int h = 0; h < RC_HOMES; h++) misses_entry_repeat[h].delete();
+        end
+      end
+    end
+    misses_epoch_seen = home_epoch;
+  end
+
+  function automatic longint unsigned saturated(longint unsigned value);
+    return (value > 64'hffff_ffff) ? 64'hffff_ffff : value;
+  endfunction
+
+  // Compare MISSES with the read-owns less the repeats, exactly where nothing widened the range
+  task automatic check_misses();
+    logic [APB_DATA_W-1:0] misses;
+    longint unsigned expected;
+    longint unsigned slack;
+    longint unsigned low;
+    longint unsigned high;
+    int unsigned entries[$];
+
+    // Close read-owns that got no answer
+    for (int h = 0; h < RC_HOMES; h++) begin
+      entries.delete();
+      foreach (misses_entry_line[h][entry]) entries.push_back(entry);
+      foreach (entries[i]) misses_close(h, entries[i]);
+    end
+
+    read_counter(COUNTER_MISSES, misses);
+    expected = misses_read_owns - misses_repeats;
+    slack = misses_clear_slack + misses_hidden_slack;
+    low = saturated((expected > slack) ? expected - slack : 0);
+    high = saturated(expected + misses_abort_slack);
+    if (low == high)
+      $display("TEST %s: MISSES %0d, %0d read-owns sent, %0d of them repeats, expected exactly %0d",
+               test_name, misses, misses_read_owns, misses_repeats, low);
+    else
+      $display("TEST %s: MISSES %0d, %0d read-owns sent, %0d of them repeats, expected %0d to %0d %s",
+               test_name, misses, misses_read_owns, misses_repeats, low, high,
+               "after aborts, clears or fabric resets");
+    if (misses < low || misses > high)
+      fail($sformatf("MISSES reads %0d, expected %0d to %0d from %0d read-owns, %0d of them repeats",
+                     misses, low, high, misses_read_owns, misses_repeats));
+  endtask
+
   // Final checks of every test: nothing outstanding, every figure within target
   task automatic finish_test();
     drain(20000, "end of test");
@@ -197,6 +406,7 @@
                homes[h].stale_completions, homes[h].evicts, homes[h].recalls,
                homes[h].recall_data_answers, homes[h].error_answers, homes[h].rewrites);
     foreach (figures[i]) $display("%s", figures[i]);
+    check_misses();
     if (scoreboard.accepted == 0) fail("no request was accepted");
     if (u_dut.u_cha_rc_top_checker.failures != 0)
       fail($sformatf("%0d port checker failures", u_dut.u_cha_rc_top_checker.failures));

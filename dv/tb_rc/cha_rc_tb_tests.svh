@@ -278,6 +278,79 @@
       apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * h), 0, '1, "LINES_VALID after the recalls");
   endtask
 
+  // MISSES counts allocated miss entries and HITS the requests that hit, replays after a fill
+  // included. The home holds each grant 60 cycles so that the requests behind the first join it.
+  task automatic expect_counts(string what, logic [APB_DATA_W-1:0] misses_before,
+                               logic [APB_DATA_W-1:0] hits_before, longint unsigned read_owns_before,
+                               int unsigned misses, int unsigned hits);
+    logic [APB_DATA_W-1:0] misses_now;
+    logic [APB_DATA_W-1:0] hits_now;
+    longint unsigned read_owns_now;
+    read_counter(COUNTER_MISSES, misses_now);
+    read_counter(COUNTER_HITS, hits_now);
+    read_owns_now = 0;
+    for (int h = 0; h < RC_HOMES; h++) read_owns_now += homes[h].read_owns;
+    note($sformatf("%s: MISSES up by %0d, HITS up by %0d, %0d read-owns sent", what,
+                   misses_now - misses_before, hits_now - hits_before,
+                   read_owns_now - read_owns_before));
+    if (misses_now - misses_before != misses)
+      fail($sformatf("%s: MISSES up by %0d, expected %0d", what, misses_now - misses_before, misses));
+    if (hits_now - hits_before != hits)
+      fail($sformatf("%s: HITS up by %0d, expected %0d", what, hits_now - hits_before, hits));
+    if (read_owns_now - read_owns_before != misses)
+      fail($sformatf("%s: %0d read-owns sent, expected %0d", what, read_owns_now - read_owns_before,
+                     misses));
+  endtask
+
+  task automatic counter_snapshot(output logic [APB_DATA_W-1:0] misses,
+                                  output logic [APB_DATA_W-1:0] hits,
+                                  output longint unsigned read_owns);
+    read_counter(COUNTER_MISSES, misses);
+    read_counter(COUNTER_HITS, hits);
+    read_owns = 0;
+    for (int h = 0; h < RC_HOMES; h++) read_owns += homes[h].read_owns;
+  endtask
+
+  task automatic test_counter_joins();
+    cha_line_t single;
+    cha_line_t pair;
+    cha_line_t mixed;
+    logic [APB_DATA_W-1:0] misses;
+    logic [APB_DATA_W-1:0] hits;
+    longint unsigned read_owns;
+    start(1.0);
+    single = make_line(0, 40, 600);
+    pair = make_line(1 % RC_HOMES, 41, 601);
+    mixed = make_line(2 % RC_HOMES, 42, 602);
+    for (int h = 0; h < RC_HOMES; h++) begin
+      homes[h].grant_min = 60;
+      homes[h].grant_max = 60;
+    end
+
+    counter_snapshot(misses, hits, read_owns);
+    note("one load of a new line");
+    send(ACC_LOAD, single, 0);
+    drain(3000, "one load of a new line");
+    expect_counts("one load of a new line", misses, hits, read_owns, 1, 0);
+
+    // The fill completes both loads, so neither runs again
+    counter_snapshot(misses, hits, read_owns);
+    note("two loads of a new line back to back");
+    send(ACC_LOAD, pair, 0);
+    send(ACC_LOAD, pair, 1);
+    drain(3000, "two loads of a new line");
+    expect_counts("two loads of a new line", misses, hits, read_owns, 1, 0);
+
+    // The fill completes the load, and both stores run again and hit
+    counter_snapshot(misses, hits, read_owns);
+    note("a load and two stores of a new line back to back");
+    send(ACC_LOAD, mixed, 0);
+    send(ACC_STORE, mixed, 1);
+    send(ACC_STORE, mixed, 0, 32'h0000_ffff);
+    drain(3000, "a load and two stores of a new line");
+    expect_counts("a load and two stores of a new line", misses, hits, read_owns, 1, 2);
+  endtask
+
   // Error log: error answers, pops, overflow and its count
   task automatic test_errlog();
     logic [APB_DATA_W-1:0] info;
@@ -972,11 +1045,60 @@
     finish_test();
   endtask
 
+  // Joins onto a miss entry count nothing in MISSES
+  task automatic test_miss_joins();
+    cha_line_t first;
+    cha_line_t second;
+    logic [BE_W-1:0] partial;
+    logic [APB_DATA_W-1:0] misses;
+    longint unsigned read_owns_before;
+    start(1.0);
+    agent.valid_per_mille = 1000;
+    agent.ready_per_mille = 1000;
+    first = make_line(0, 6, 64'h3a1);
+    second = make_line(0, 6, 64'h3a2);
+    partial = {(BE_W / 4) {4'b0110}};
+    read_owns_before = homes[0].read_owns;
+
+    // Hold both read-owns at the home while four requests join the first line and two the second
+    homes[0].fifo_hold = 1;
+    send(ACC_LOAD, first, 0, '1, 0);
+    send(ACC_LOAD, first, 0, '1, 1);
+    send(ACC_STORE, first, 1, partial, 2);
+    send(ACC_LOAD, second, 1, '1, 3);
+    send(ACC_STORE, first, 0, '1, 4);
+    send(ACC_STORE, second, 0, partial, 5);
+    send(ACC_LOAD, first, 1, '1, 6);
+    send(ACC_LOAD, second, 0, '1, 7);
+    for (int i = 0; i < 2000 && scoreboard.accepted < 8; i++) @(posedge clk);
+    wait_cycles(60);
+    note($sformatf("%0d requests accepted, %0d read-owns held at home 0", scoreboard.accepted,
+                   homes[0].read_owns - read_owns_before));
+    if (homes[0].read_owns - read_owns_before != 2)
+      fail($sformatf("%0d read-owns for two missing lines, expected 2",
+                     homes[0].read_owns - read_owns_before));
+    if (scoreboard.responded != 0)
+      fail($sformatf("%0d responses before any grant", scoreboard.responded));
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_MISSES, 2, '1, "MISSES with six joins waiting");
+
+    // Release the grants and check again once every join has run
+    homes[0].fifo_hold = 0;
+    drain(3000, "joined requests");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_MISSES, 2, '1, "MISSES after the fills");
+
+    // Load both lines again, which hits
+    send(ACC_LOAD, first, 0);
+    send(ACC_LOAD, second, 1);
+    drain(1000, "hits on the filled lines");
+    apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_MISSES, 2, '1, "MISSES after the hits");
+  endtask
+
   task automatic run_test(string name);
     bit found;
     case (name)
       "rc_error_answer_order": test_error_answer_order();
       "rc_error_answer_no_abort": test_error_answer_no_abort();
+      "rc_miss_joins": test_miss_joins();
       "rc_random_r025": test_random(0.25, 1500, 0);
       "rc_random_r050": test_random(0.5, 2500, 0);
       "rc_random_r090": test_random(0.9, 3000, 0);
@@ -988,6 +1110,7 @@
       "rc_fab_reset_traffic": test_fab_reset_traffic();
       "rc_reset_first_cycle": test_reset_first_cycle();
       "rc_regs": test_regs();
+      "rc_counter_joins": test_counter_joins();
       "rc_errlog": test_errlog();
       "rc_timeout": test_timeout();
       "rc_abort_cmd": test_abort(0);
@@ -1012,6 +1135,7 @@
       "rc_errlog_lost_count": test_errlog_lost_count();
       "rc_abort_cmd_acks_held": test_abort_acks_held(0);
       "rc_abort_epoch_acks_held": test_abort_acks_held(1);
+      "rc_abort_during_errors": test_abort_during_errors();
       "rc_reset_errlog": test_reset_errlog();
       "rc_cov_unexpected": test_cov_unexpected();
       "rc_cov_unexpected_wb_rsp": test_cov_unexpected_wb_rsp();

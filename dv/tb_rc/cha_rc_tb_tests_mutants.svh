@@ -108,6 +108,78 @@
     drain(5000, "lines of the aborted home read again");
   endtask
 
+  // Second abort of a home while the first abort's error responses still drain
+  // The entries the first abort ended stay valid until each waiting request has had its error
+  // response, so the second abort meets them again. It must give back no writeback reservation a
+  // second time, or the misses after it would find the writeback table short.
+  task automatic test_abort_during_errors();
+    localparam int unsigned PER_LINE = 4;
+    cha_line_t waiting[$];
+    cha_line_t after[$];
+    int unsigned victim_home;
+    int unsigned requests;
+    int unsigned drained;
+    int unsigned errors;
+    int unsigned held;
+    int unsigned responses_before;
+    longint unsigned errors_before;
+    logic [EPOCH_W-1:0] epoch_before;
+    victim_home = (RC_HOMES > 2) ? 2 : 0;
+    start(1.0);
+    apb.write(RC_REG_IRQ_ENABLE, 32'hf0);
+
+    // Fail the home, then queue several requests on each of its misses
+    homes[victim_home].fail_now();
+    wait_cycles(2);
+    add_set_lines(waiting, victim_home, 20, 4, 1300);
+    add_set_lines(waiting, victim_home, 21, 4, 1400);
+    foreach (waiting[i])
+      for (int r = 0; r < PER_LINE; r++) send((r == 2) ? ACC_STORE : ACC_LOAD, waiting[i], r % 2);
+    requests = waiting.size() * PER_LINE;
+    wait_cycles(400);
+    held = scoreboard.outstanding_of_home(victim_home);
+    if (held != requests)
+      fail($sformatf("%0d requests wait on the failed home, expected %0d", held, requests));
+    note($sformatf("home %0d failed, %0d requests waiting", victim_home, held));
+
+    // Abort by the register command, then by a new epoch one or two cycles later
+    apb.write(RC_REG_IRQ_STATUS, 32'hf0);
+    errors_before = scoreboard.error_responses;
+    responses_before = u_dut.u_cha_rc_tb_probe.responses;
+    epoch_before = home_epoch[victim_home];
+    scoreboard.abort_home(victim_home);
+    apb.write(RC_REG_HOME_CMD, 32'h1 << victim_home);
+    @(posedge clk);
+    homes[victim_home].enable();
+    while (home_epoch[victim_home] == epoch_before) @(posedge clk);
+    drained = u_dut.u_cha_rc_tb_probe.responses - responses_before;
+    note($sformatf("second abort with %0d of %0d error responses sent", drained, requests));
+    if (drained >= requests / 2)
+      fail($sformatf("%0d of %0d error responses sent before the second abort", drained, requests));
+
+    // Check one error response for every waiting request
+    drain(3000, "requests of the twice aborted home");
+    errors = int'(scoreboard.error_responses - errors_before);
+    if (errors != requests)
+      fail($sformatf("%0d error responses after the aborts, expected %0d", errors, requests));
+    wait_cycles(10);
+    apb.expect_read(RC_REG_HOME_STATUS, 0, 32'hf, "ABORT_BUSY after both aborts");
+    apb.expect_read(RC_REG_IRQ_STATUS, 32'h10 << victim_home, 32'hf0, "abort done interrupt");
+    apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * victim_home), 0, '1,
+                    "lines of the aborted home");
+    wait_cycles(REGION_CREDITS + 4);
+
+    // Store to every home, so the misses need their writeback reservations back
+    for (int h = 0; h < RC_HOMES; h++)
+      for (int s = 0; s < 4; s++) add_set_lines(after, h, 40 + s, RC_WAYS + 2, 900);
+    note($sformatf("%0d stores to lines of every home after the aborts", after.size()));
+    foreach (after[i]) send(ACC_STORE, after[i], i % 2);
+    drain(20000, "misses after both aborts");
+    foreach (waiting[i]) send(ACC_LOAD, waiting[i], 0);
+    drain(5000, "lines of the aborted home read again");
+    recall_everything(20000);
+  endtask
+
   // Whole reset in mid-traffic, then an empty error log before the homes are enabled
   // The homes send nothing between the reset and their enable, so no record may appear there.
   task automatic test_reset_errlog();
