@@ -84,7 +84,10 @@ module cha_top_checker
     input logic [  APB_DATA_W-1:0] apb_prdata_o,
     input logic                    apb_pready_o,
     input logic                    apb_pslverr_o,
-    input logic                    irq_o
+    input logic                    irq_o,
+
+    // Region state from region control, as the registers report it
+    input cha_region_state_e [NUM_REGIONS-1:0] region_state_i
 );
 
   localparam int unsigned NUM_TXN = 2 ** TXN_ID_W;
@@ -252,6 +255,9 @@ module cha_top_checker
   // Region view: epoch, idle knowledge and credits
   logic [NUM_REGIONS-1:0][EPOCH_W-1:0] epoch_q;
   logic [NUM_REGIONS-1:0] epoch_change;
+  logic [NUM_REGIONS-1:0] epoch_enable;
+  logic [NUM_REGIONS-1:0] quiesce_pending_q;
+  logic [NUM_REGIONS-1:0] isolated_q;
   logic [NUM_REGIONS-1:0] region_idle_q;
   logic [1:0] idle_grace_q[NUM_REGIONS];
   logic [NUM_REGIONS-1:0] region_withdraw;
@@ -263,8 +269,9 @@ module cha_top_checker
   logic [NUM_REGIONS-1:0] dat_stall_q;
   logic signed [7:0] credit_count_q[NUM_REGIONS];
 
-  // Home view of the credits: loaded full when the epoch changes, one down for each request
-  // that enters the FIFO, one up for each pulse after the enable's REGION_CREDITS pulses
+  // Home view of the credits: loaded full when an enable changes the epoch and zero when the
+  // isolation that ends a quiesce changes it, one down for each request that enters the FIFO,
+  // one up for each pulse after the enable's REGION_CREDITS pulses
   int unsigned home_credit_q[NUM_REGIONS];
   int unsigned refill_left_q[NUM_REGIONS];
   int unsigned home_credit_now[NUM_REGIONS];
@@ -290,6 +297,7 @@ module cha_top_checker
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
       epoch_change[r] = region_epoch_o[r] != epoch_q[r];
+      epoch_enable[r] = epoch_change[r] && !quiesce_pending_q[r];
       region_withdraw[r] = (snp_stall_q[r] && !region_snp_valid_o[r])
                            || (rsp_stall_q[r] && !region_rsp_out_valid_o[r])
                            || (dat_stall_q[r] && !region_dat_out_valid_o[r]);
@@ -304,8 +312,10 @@ module cha_top_checker
 
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) begin
-      home_credit_now[r] = epoch_change[r] ? REGION_CREDITS : home_credit_q[r];
-      refill_left_now[r] = epoch_change[r] ? REGION_CREDITS : refill_left_q[r];
+      home_credit_now[r] = epoch_enable[r] ? REGION_CREDITS
+                           : epoch_change[r] ? 0 : home_credit_q[r];
+      refill_left_now[r] = epoch_enable[r] ? REGION_CREDITS
+                           : epoch_change[r] ? 0 : refill_left_q[r];
     end
   end
 
@@ -333,7 +343,7 @@ module cha_top_checker
       region_outputs_idle[r] = !region_credit_o[r] && !region_snp_valid_o[r]
                              && !region_rsp_out_valid_o[r] && !region_dat_out_valid_o[r];
       port_lost[r] = region_withdraw[r] || region_read_failed[r] || region_expired[r]
-                     || epoch_change[r];
+                     || epoch_enable[r];
     end
     port_req_accept[HOST_PORT] = host_req_valid_i && host_req_ready_o;
     port_req[HOST_PORT] = host_req_i;
@@ -357,6 +367,8 @@ module cha_top_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_q <= '0;
+      quiesce_pending_q <= '0;
+      isolated_q <= '0;
       region_idle_q <= '1;
       for (int r = 0; r < NUM_REGIONS; r++) idle_grace_q[r] <= '0;
       enable_written_q <= '0;
@@ -375,8 +387,16 @@ module cha_top_checker
         rsp_stall_q[r] <= region_rsp_out_valid_o[r] && !region_rsp_out_ready_i[r];
         dat_stall_q[r] <= region_dat_out_valid_o[r] && !region_dat_out_ready_i[r];
 
+        // A quiesce command of a live region makes its next epoch change an isolation
+        if (epoch_change[r] || region_idle_q[r] || isolated_q[r]) quiesce_pending_q[r] <= 1'b0;
+        else if (apb_write && apb_target.in_region && apb_target.region == REGION_W'(r)
+                 && apb_target.offset == RREG_CMD && apb_pwdata_i[0] && apb_pstrb_i[0]
+                 && !apb_cmd_refused)
+          quiesce_pending_q[r] <= 1'b1;
+        if (epoch_change[r]) isolated_q[r] <= !epoch_enable[r];
+
         // Outputs may take two cycles to go idle after a failure
-        if (epoch_change[r]) begin
+        if (epoch_enable[r]) begin
           region_idle_q[r] <= 1'b0;
           idle_grace_q[r]  <= '0;
         end else if (!region_idle_q[r] && (region_withdraw[r] || region_read_isolated[r]
@@ -512,7 +532,8 @@ module cha_top_checker
       if (apb_target.offset == RREG_STATE) begin
         read_known = 1'b1;
         read_mask = 32'h0000_0030;
-        read_expected = {26'd0, region_epoch_o[apb_target.region], 4'd0};
+        // A read returns the epoch of its setup cycle, which an isolation can change
+        read_expected = {26'd0, epoch_q[apb_target.region], 4'd0};
       end
       for (int w = 0; w < NUM_WIN_REGS; w++) begin
         if (apb_target.offset == RREG_WIN_FIRST + 6'(4 * w)) begin
@@ -523,11 +544,25 @@ module cha_top_checker
     end
   end
 
-  // Request bookkeeping per port and transaction ID
+  // Request bookkeeping per port and transaction ID. A requester may have several requests
+  // open with one ID, so each port keeps a table of its open requests in arrival order, and an
+  // answer belongs to the oldest request with its ID that it can answer. Its line is known only
+  // when no other open request with that ID could take the same answer.
+  localparam int unsigned OPEN_SLOTS = 64;
+  localparam int unsigned ORDER_W = 32;
+
+  typedef struct packed {
+    logic valid;
+    logic [TXN_ID_W-1:0] txn_id;
+    cha_opcode_e opcode;
+    logic error;
+    cha_line_t line;
+    logic [ORDER_W-1:0] order;
+  } open_request_t;
+
   logic [OPEN_W-1:0] txn_open_q[NUM_PORTS][NUM_TXN];
-  cha_opcode_e txn_opcode_q[NUM_PORTS][NUM_TXN];
-  logic txn_error_q[NUM_PORTS][NUM_TXN];
-  cha_line_t txn_line_q[NUM_PORTS][NUM_TXN];
+  open_request_t open_request_q[NUM_PORTS][OPEN_SLOTS];
+  logic [ORDER_W-1:0] request_order_q[NUM_PORTS];
   logic [OPEN_W-1:0] port_open_q[NUM_PORTS];
 
   logic [NUM_PORTS-1:0] rsp_answer;
@@ -548,22 +583,81 @@ module cha_top_checker
     end
   end
 
+  // Open request an answer belongs to: the oldest with its ID that it fits, else the oldest
+  // with its ID, -1 if none is open
+  int rsp_slot[NUM_PORTS];
+  int dat_slot[NUM_PORTS];
+  int free_slot[NUM_PORTS];
+  logic [NUM_PORTS-1:0] rsp_fits;
+  logic [NUM_PORTS-1:0] dat_fits;
+  logic [NUM_PORTS-1:0] rsp_alone;
+  logic [NUM_PORTS-1:0] dat_alone;
+  open_request_t [NUM_PORTS-1:0] rsp_request;
+  open_request_t [NUM_PORTS-1:0] dat_request;
+
+  function automatic void match_answer(int unsigned port, logic [TXN_ID_W-1:0] txn_id,
+                                       logic is_data, cha_rsp_op_e rsp_opcode, cha_grant_e grant,
+                                       logic error, int skip, output int slot, output logic fits,
+                                       output logic alone);
+    int oldest;
+    int fitting;
+    int unsigned fit_count;
+    oldest = -1;
+    fitting = -1;
+    fit_count = 0;
+    for (int i = 0; i < OPEN_SLOTS; i++) begin
+      if (open_request_q[port][i].valid && open_request_q[port][i].txn_id == txn_id && i != skip)
+      begin
+        if (oldest < 0 || open_request_q[port][i].order < open_request_q[port][oldest].order)
+          oldest = i;
+        if (answer_fits(
+                port == HOST_PORT,
+                open_request_q[port][i].opcode,
+                open_request_q[port][i].error,
+                is_data,
+                rsp_opcode,
+                grant,
+                error
+            )) begin
+          fit_count++;
+          if (fitting < 0 || open_request_q[port][i].order < open_request_q[port][fitting].order)
+            fitting = i;
+        end
+      end
+    end
+    fits  = fitting >= 0;
+    alone = fit_count == 1;
+    slot  = fits ? fitting : oldest;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      match_answer(p, dat_answer_id[p], 1'b1, RSP_NONE, port_dat_out[p].grant,
+                   port_dat_out[p].error, -1, dat_slot[p], dat_fits[p], dat_alone[p]);
+      match_answer(p, rsp_answer_id[p], 1'b0, port_rsp_out[p].opcode, port_rsp_out[p].grant,
+                   port_rsp_out[p].error, dat_answer[p] ? dat_slot[p] : -1, rsp_slot[p],
+                   rsp_fits[p], rsp_alone[p]);
+      rsp_request[p] = rsp_slot[p] >= 0 ? open_request_q[p][rsp_slot[p]] : '0;
+      dat_request[p] = dat_slot[p] >= 0 ? open_request_q[p][dat_slot[p]] : '0;
+      free_slot[p]   = -1;
+      for (int i = OPEN_SLOTS - 1; i >= 0; i--) if (!open_request_q[p][i].valid) free_slot[p] = i;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         port_open_q[p] <= '0;
-        for (int i = 0; i < NUM_TXN; i++) begin
-          txn_open_q[p][i]   <= '0;
-          txn_opcode_q[p][i] <= OP_NONE;
-          txn_error_q[p][i]  <= 1'b0;
-          txn_line_q[p][i]   <= '0;
-        end
+        request_order_q[p] <= '0;
+        for (int i = 0; i < NUM_TXN; i++) txn_open_q[p][i] <= '0;
+        for (int i = 0; i < OPEN_SLOTS; i++) open_request_q[p][i] <= '0;
       end
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (port_lost[p]) begin
           port_open_q[p] <= '0;
           for (int i = 0; i < NUM_TXN; i++) txn_open_q[p][i] <= '0;
+          for (int i = 0; i < OPEN_SLOTS; i++) open_request_q[p][i].valid <= 1'b0;
         end else begin
           port_open_q[p] <= port_open_q[p] + OPEN_W'(port_req_accept[p])
                             - OPEN_W'(rsp_answer[p]) - OPEN_W'(dat_answer[p]);
@@ -573,10 +667,18 @@ module cha_top_checker
                                 - OPEN_W'(rsp_answer[p] && rsp_answer_id[p] == TXN_ID_W'(i))
                                 - OPEN_W'(dat_answer[p] && dat_answer_id[p] == TXN_ID_W'(i));
           end
-          if (port_req_accept[p]) begin
-            txn_opcode_q[p][port_req[p].txn_id] <= port_req[p].opcode;
-            txn_error_q[p][port_req[p].txn_id]  <= req_predicted_error[p];
-            txn_line_q[p][port_req[p].txn_id]   <= port_req[p].addr[ADDR_W-1:OFFSET_W];
+          if (rsp_answer[p] && rsp_slot[p] >= 0) open_request_q[p][rsp_slot[p]].valid <= 1'b0;
+          if (dat_answer[p] && dat_slot[p] >= 0) open_request_q[p][dat_slot[p]].valid <= 1'b0;
+          if (port_req_accept[p] && free_slot[p] >= 0) begin
+            open_request_q[p][free_slot[p]] <= '{
+                valid: 1'b1,
+                txn_id: port_req[p].txn_id,
+                opcode: port_req[p].opcode,
+                error: req_predicted_error[p],
+                line: port_req[p].addr[ADDR_W-1:OFFSET_W],
+                order: request_order_q[p]
+            };
+            request_order_q[p] <= request_order_q[p] + 1'b1;
           end
         end
       end
@@ -632,16 +734,14 @@ module cha_top_checker
         if (rsp_wants_ack[p] && !port_lost[p]) begin
           ack_owed_q[TRK_W'(port_rsp_out[p].trk_id)] <= 1'b1;
           ack_port_q[TRK_W'(port_rsp_out[p].trk_id)] <= cha_port_t'(p);
-          ack_line_known_q[TRK_W'(port_rsp_out[p].trk_id)] <=
-              txn_open_q[p][rsp_answer_id[p]] == OPEN_W'(1);
-          ack_line_q[TRK_W'(port_rsp_out[p].trk_id)] <= txn_line_q[p][rsp_answer_id[p]];
+          ack_line_known_q[TRK_W'(port_rsp_out[p].trk_id)] <= rsp_alone[p];
+          ack_line_q[TRK_W'(port_rsp_out[p].trk_id)] <= rsp_request[p].line;
         end
         if (dat_wants_ack[p] && !port_lost[p]) begin
           ack_owed_q[TRK_W'(port_dat_out[p].trk_id)] <= 1'b1;
           ack_port_q[TRK_W'(port_dat_out[p].trk_id)] <= cha_port_t'(p);
-          ack_line_known_q[TRK_W'(port_dat_out[p].trk_id)] <=
-              txn_open_q[p][dat_answer_id[p]] == OPEN_W'(1);
-          ack_line_q[TRK_W'(port_dat_out[p].trk_id)] <= txn_line_q[p][dat_answer_id[p]];
+          ack_line_known_q[TRK_W'(port_dat_out[p].trk_id)] <= dat_alone[p];
+          ack_line_q[TRK_W'(port_dat_out[p].trk_id)] <= dat_request[p].line;
         end
       end
     end
@@ -705,12 +805,24 @@ module cha_top_checker
     end
   end
 
-  // Region waits. A wait on a region that lasts past the programmed timeout fails the region,
-  // which the ports show only through registers, so the checker infers the failure. Each
-  // wait is timed from its own start at the ports, which can be later than the home's start,
-  // so the inferred failure is never early. A region with some wait open for a whole timeout
-  // may have failed already, so its lines are then not held against other requesters.
+  // Region waits and failures. The ports show nothing in the cycle a region fails (its outputs
+  // go idle and the interrupt rises up to 2 cycles later), and an answer taken just before the
+  // expiry does not stop the home's timer, so the checker takes the failure from the region
+  // state that region control reports to the registers. A wait open past the timeout at the
+  // ports also counts as a failure, and a region with some wait open for a whole timeout may
+  // have failed already, so its lines are then not held against other requesters.
   localparam int unsigned TIMEOUT_SLACK = 8;
+
+  logic [NUM_REGIONS-1:0] region_failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_failed_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_REGIONS; r++)
+      region_failed_q[r] <= region_state_i[r] == REGION_FAILED;
+    end
+  end
 
   int unsigned busy_age_q[NUM_REGIONS];
   logic [NUM_REGIONS-1:0] region_busy;
@@ -737,7 +849,8 @@ module cha_top_checker
       for (int t = 0; t < NUM_TRACKERS; t++)
       if (ack_owed_q[t] && ack_port_q[t] == cha_port_t'(r)) region_busy[r] = 1'b1;
       region_overdue[r] = busy_age_q[r] >= timeout_q;
-      region_expired[r] = oldest > timeout_q + TIMEOUT_SLACK;
+      region_expired[r] = oldest > timeout_q + TIMEOUT_SLACK
+                          || (region_state_i[r] == REGION_FAILED && !region_failed_q[r]);
     end
   end
 
@@ -1155,12 +1268,13 @@ module cha_top_checker
             )
         );
 
-      // Epoch moves only on an enable, by one
+      // Epoch moves only on an enable or at the isolation that ends a quiesce, by one
       a_epoch_step :
       assert property (@(posedge clk) disable iff (!rst_n)
                                      epoch_change[r]
                                      |-> region_epoch_o[r] == epoch_q[r] + 1'b1
-                                         && enable_written_q[r] && !region_credit_o[r])
+                                         && (enable_written_q[r] || quiesce_pending_q[r])
+                                         && !region_credit_o[r])
       else
         $error(
             "region %0d epoch changed from %0d to %0d",
@@ -1172,6 +1286,21 @@ module cha_top_checker
                 region_epoch_o[r]
             )
         );
+
+      // An isolated region gets no credit, and the home counts none for it
+      a_isolated_no_credit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                                             isolated_q[r] && !epoch_change[r]
+                                             |-> !region_credit_o[r])
+      else $error("region %0d got a credit while isolated", r);
+
+      a_isolated_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                                         isolated_q[r] && apb_read && apb_target.in_region
+                                         && apb_target.region == REGION_W'(r)
+                                         && apb_target.offset == RREG_CREDIT_COUNT
+                                         |-> apb_prdata_o == '0)
+      else $error("region %0d CREDIT_COUNT reads %0d while isolated", r, $sampled(apb_prdata_o));
 
       // Credits held by the region never exceed the FIFO
       a_credit_limit :
@@ -1317,43 +1446,27 @@ module cha_top_checker
 
       a_rsp_fits :
       assert property (@(posedge clk) disable iff (!rst_n)
-                                   rsp_answer[p] && txn_open_q[p][rsp_answer_id[p]] == OPEN_W'(1)
-                                   |-> answer_fits(
-          IS_HOST,
-          txn_opcode_q[p][rsp_answer_id[p]],
-          txn_error_q[p][rsp_answer_id[p]],
-          1'b0,
-          port_rsp_out[p].opcode,
-          port_rsp_out[p].grant,
-          port_rsp_out[p].error
-      ))
+                                   rsp_answer[p] && txn_open_q[p][rsp_answer_id[p]] != '0
+                                   |-> rsp_fits[p])
       else
         $error(
-            "port %0d response %p does not answer opcode %0d",
+            "port %0d response %p answers no open request with its txn_id (oldest opcode %0d)",
             p,
             $sampled(
                 port_rsp_out[p]
             ),
             $sampled(
-                txn_opcode_q[p][rsp_answer_id[p]]
+                rsp_request[p].opcode
             )
         );
 
       a_dat_fits :
       assert property (@(posedge clk) disable iff (!rst_n)
-                                   dat_answer[p] && txn_open_q[p][dat_answer_id[p]] == OPEN_W'(1)
-                                   |-> answer_fits(
-          IS_HOST,
-          txn_opcode_q[p][dat_answer_id[p]],
-          txn_error_q[p][dat_answer_id[p]],
-          1'b1,
-          RSP_NONE,
-          port_dat_out[p].grant,
-          port_dat_out[p].error
-      ))
+                                   dat_answer[p] && txn_open_q[p][dat_answer_id[p]] != '0
+                                   |-> dat_fits[p])
       else
         $error(
-            "port %0d data grant %0d error %0d does not answer opcode %0d",
+            "port %0d data grant %0d error %0d answers no open request with its txn_id (oldest opcode %0d)",
             p,
             $sampled(
                 port_dat_out[p].grant
@@ -1362,9 +1475,15 @@ module cha_top_checker
                 port_dat_out[p].error
             ),
             $sampled(
-                txn_opcode_q[p][dat_answer_id[p]]
+                dat_request[p].opcode
             )
         );
+
+      // The checker's table of open requests has room
+      a_open_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                                    port_req_accept[p] && !port_lost[p] |-> free_slot[p] >= 0)
+      else $error("port %0d: more than %0d requests open for the checker", p, OPEN_SLOTS);
 
       // A tracker owed an acknowledge answers nothing else. An answer that asks for nothing
       // back ended its transaction when it was queued, so it may leave after its tracker was
@@ -1409,11 +1528,11 @@ module cha_top_checker
   // Grants and write-partial data requests whose line is known
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic [TXN_ID_W-1:0] id;
+      open_request_t request;
       port_mask_t others;
       others = '0;
-      id = dat_answer[p] ? dat_answer_id[p] : rsp_answer_id[p];
-      grant_line[p] = txn_line_q[p][id];
+      request = dat_answer[p] ? dat_request[p] : rsp_request[p];
+      grant_line[p] = request.line;
       grant_event[p] = 1'b0;
       grant_exclusive[p] = 1'b0;
       if (dat_answer[p] && !port_dat_out[p].error && port_dat_out[p].grant != GRANT_NONE) begin
@@ -1423,11 +1542,11 @@ module cha_top_checker
       if (rsp_answer[p] && !port_rsp_out[p].error
           && (port_rsp_out[p].grant == GRANT_UNIQUE
               || port_rsp_out[p].opcode == RSP_COMP_DATAREQ
-                 && txn_opcode_q[p][id] == OP_WRITE_PARTIAL)) begin
+                 && request.opcode == OP_WRITE_PARTIAL)) begin
         grant_event[p] = 1'b1;
         grant_exclusive[p] = port_rsp_out[p].grant == GRANT_UNIQUE;
       end
-      if (txn_open_q[p][id] != OPEN_W'(1) || port_lost[p]) grant_event[p] = 1'b0;
+      if (!(dat_answer[p] ? dat_alone[p] : rsp_alone[p]) || port_lost[p]) grant_event[p] = 1'b0;
 
       owner_alone[p] = 1'b1;
       filter_inclusive[p] = 1'b1;
@@ -1484,9 +1603,8 @@ module cha_top_checker
         end
 
         // A writeback completion of either kind ends the holding
-        if (rsp_answer[p] && txn_open_q[p][rsp_answer_id[p]] == OPEN_W'(1)
-            && txn_opcode_q[p][rsp_answer_id[p]] == OP_WRITEBACK) begin
-          line = txn_line_q[p][rsp_answer_id[p]];
+        if (rsp_answer[p] && rsp_alone[p] && rsp_request[p].opcode == OP_WRITEBACK) begin
+          line = rsp_request[p].line;
           if (line_holders.exists(line)) begin
             line_holders[line][p]   = 1'b0;
             line_exclusive[line][p] = 1'b0;
@@ -1681,5 +1799,6 @@ bind cha_top cha_top_checker u_cha_top_checker (
     .apb_prdata_o          (apb_prdata_o),
     .apb_pready_o          (apb_pready_o),
     .apb_pslverr_o         (apb_pslverr_o),
-    .irq_o                 (irq_o)
+    .irq_o                 (irq_o),
+    .region_state_i        (rcm_state)
 );
