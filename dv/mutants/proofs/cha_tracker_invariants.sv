@@ -40,6 +40,7 @@ module cha_tracker_invariants
       rest = entry_q_i[trk];
       rest.early_wake = 1'b0;
       rest.data_sent = 1'b0;
+      rest.datareq_sent = 1'b0;
       if (check_i && !entry_q_i[trk].valid) assert (rest == '0);
     end
   end
@@ -56,6 +57,7 @@ module cha_tracker_invariants
       rest.data_pend = 1'b0;
       rest.comp_pend = 1'b0;
       rest.data_sent = 1'b0;
+      rest.datareq_sent = 1'b0;
       rest.early_wake = 1'b0;
       rest.orphan = 1'b0;
       rest.evict_pend = 1'b0;
@@ -100,6 +102,7 @@ module cha_tracker_invariants
       rest.done = 1'b0;
       rest.early_wake = 1'b0;
       rest.data_sent = 1'b0;
+      rest.datareq_sent = 1'b0;
       if (check_i && entry_q_i[trk].victim) begin
         assert (entry_q_i[trk].valid && (rest == '0));
         assert (32'(entry_q_i[trk].snoop_port) < NUM_PORTS);
