@@ -108,7 +108,6 @@ module cha_tb;
   // Test control
   string test_name;
   int unsigned seed;
-  int unsigned region_epoch_expected[NUM_REGIONS];
   longint unsigned next_fresh_index;
   bit test_done;
 
@@ -126,6 +125,121 @@ module cha_tb;
     end
   end
 
+  // Shared transaction IDs. The requests of a port whose bit is set in share_txn_ports reach
+  // the home with the one ID shared_txn_id, which the Request section allows. Each answer gets
+  // its own request's ID back on the way out, so the models and the reference model see unique
+  // IDs. It goes to the oldest shared request of its port whose opcode it can answer, so a test
+  // must keep at most one shared request of each answer kind (data, data request, completion)
+  // open on a port at a time.
+  localparam int unsigned SHARE_SLOTS = 8;
+
+  typedef struct packed {
+    logic valid;
+    logic [TXN_ID_W-1:0] txn_id;
+    cha_opcode_e opcode;
+  } shared_request_t;
+
+  logic [NUM_PORTS-1:0] share_txn_ports = '0;
+  logic [TXN_ID_W-1:0] shared_txn_id = '0;
+  shared_request_t shared_requests[NUM_PORTS][SHARE_SLOTS];
+  cha_req_t home_host_req;
+  cha_rsp_t home_host_rsp_out;
+  cha_dat_t home_host_dat_out;
+  cha_req_t [NUM_REGIONS-1:0] home_region_req;
+  cha_rsp_t [NUM_REGIONS-1:0] home_region_rsp_out;
+  cha_dat_t [NUM_REGIONS-1:0] home_region_dat_out;
+  int shared_rsp_slot[NUM_PORTS];
+  int shared_dat_slot[NUM_PORTS];
+
+  // Slot of the shared request that an answer belongs to, -1 for an answer of a request of its own
+  function automatic int shared_slot(int unsigned port, logic [TXN_ID_W-1:0] txn_id, bit is_data,
+                                     cha_rsp_op_e rsp_opcode);
+    for (int i = 0; i < SHARE_SLOTS; i++) begin
+      if (shared_requests[port][i].valid && txn_id == shared_txn_id) begin
+        case (shared_requests[port][i].opcode)
+          OP_READ_SHARED, OP_READ_UNIQUE, OP_READ_OWN: if (is_data) return i;
+          OP_CLEAN_UNIQUE: if (is_data || rsp_opcode == RSP_COMP) return i;
+          OP_WRITEBACK: if (!is_data) return i;
+          OP_WRITE_PARTIAL: if (!is_data) return i;
+          OP_EVICT: if (!is_data && rsp_opcode == RSP_COMP) return i;
+          default: ;
+        endcase
+      end
+    end
+    return -1;
+  endfunction
+
+  always_comb begin
+    home_host_req = host_req;
+    if (share_txn_ports[HOST_PORT]) home_host_req.txn_id = shared_txn_id;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      home_region_req[r] = region_req[r];
+      if (share_txn_ports[r]) home_region_req[r].txn_id = shared_txn_id;
+    end
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cha_rsp_t rsp;
+      cha_dat_t dat;
+      rsp = (p == HOST_PORT) ? home_host_rsp_out : home_region_rsp_out[p];
+      dat = (p == HOST_PORT) ? home_host_dat_out : home_region_dat_out[p];
+      shared_rsp_slot[p] = shared_slot(p, rsp.txn_id, 0, rsp.opcode);
+      shared_dat_slot[p] = shared_slot(p, dat.txn_id, 1, RSP_NONE);
+      if (shared_rsp_slot[p] >= 0) rsp.txn_id = shared_requests[p][shared_rsp_slot[p]].txn_id;
+      if (shared_dat_slot[p] >= 0) dat.txn_id = shared_requests[p][shared_dat_slot[p]].txn_id;
+      if (p == HOST_PORT) begin
+        host_rsp_out = rsp;
+        host_dat_out = dat;
+      end else begin
+        region_rsp_out[p] = rsp;
+        region_dat_out[p] = dat;
+      end
+    end
+  end
+
+  // Follow the shared requests: free a slot at its answer, the second beat for data, and
+  // append each request taken from a shared port in arrival order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+      for (int i = 0; i < SHARE_SLOTS; i++) shared_requests[p][i] <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        shared_request_t kept[SHARE_SLOTS];
+        logic rsp_fire;
+        logic dat_last_fire;
+        logic req_taken;
+        int count;
+        rsp_fire = (p == HOST_PORT) ? host_rsp_out_valid && host_rsp_out_ready
+                                    : region_rsp_out_valid[p] && region_rsp_out_ready[p];
+        dat_last_fire = (p == HOST_PORT)
+                        ? host_dat_out_valid && host_dat_out_ready && host_dat_out.beat == 1'b1
+                        : region_dat_out_valid[p] && region_dat_out_ready[p]
+                          && region_dat_out[p].beat == 1'b1;
+        req_taken = (p == HOST_PORT) ? host_req_valid && host_req_ready : region_req_valid[p];
+        count = 0;
+        for (int i = 0; i < SHARE_SLOTS; i++) kept[i] = '0;
+        for (int i = 0; i < SHARE_SLOTS; i++) begin
+          if (shared_requests[p][i].valid && !(rsp_fire && i == shared_rsp_slot[p])
+              && !(dat_last_fire && i == shared_dat_slot[p])) begin
+            kept[count] = shared_requests[p][i];
+            count++;
+          end
+        end
+        if (req_taken && share_txn_ports[p]) begin
+          if (count == SHARE_SLOTS)
+            fail($sformatf("port %0d: shared transaction IDs full (testbench)", p));
+          else
+            kept[count] = '{
+                valid: 1'b1,
+                txn_id: (p == HOST_PORT) ? host_req.txn_id : region_req[p].txn_id,
+                opcode: (p == HOST_PORT) ? host_req.opcode : region_req[p].opcode
+            };
+        end
+        for (int i = 0; i < SHARE_SLOTS; i++) shared_requests[p][i] <= kept[i];
+      end
+    end
+  end
+
   // Home agent
   cha_top u_dut (
       .clk                   (clk),
@@ -133,7 +247,7 @@ module cha_tb;
       .instance_id_i         (instance_id_strap),
       .host_req_valid_i      (host_req_valid),
       .host_req_ready_o      (host_req_ready),
-      .host_req_i            (host_req),
+      .host_req_i            (home_host_req),
       .host_snp_valid_o      (host_snp_valid),
       .host_snp_ready_i      (host_snp_ready),
       .host_snp_o            (host_snp),
@@ -142,15 +256,15 @@ module cha_tb;
       .host_rsp_in_i         (host_rsp_in),
       .host_rsp_out_valid_o  (host_rsp_out_valid),
       .host_rsp_out_ready_i  (host_rsp_out_ready),
-      .host_rsp_out_o        (host_rsp_out),
+      .host_rsp_out_o        (home_host_rsp_out),
       .host_dat_in_valid_i   (host_dat_in_valid),
       .host_dat_in_ready_o   (host_dat_in_ready),
       .host_dat_in_i         (host_dat_in),
       .host_dat_out_valid_o  (host_dat_out_valid),
       .host_dat_out_ready_i  (host_dat_out_ready),
-      .host_dat_out_o        (host_dat_out),
+      .host_dat_out_o        (home_host_dat_out),
       .region_req_valid_i    (region_req_valid),
-      .region_req_i          (region_req),
+      .region_req_i          (home_region_req),
       .region_credit_o       (region_credit),
       .region_epoch_o        (region_epoch),
       .region_snp_valid_o    (region_snp_valid),
@@ -161,13 +275,13 @@ module cha_tb;
       .region_rsp_in_i       (region_rsp_in),
       .region_rsp_out_valid_o(region_rsp_out_valid),
       .region_rsp_out_ready_i(region_rsp_out_ready),
-      .region_rsp_out_o      (region_rsp_out),
+      .region_rsp_out_o      (home_region_rsp_out),
       .region_dat_in_valid_i (region_dat_in_valid),
       .region_dat_in_ready_o (region_dat_in_ready),
       .region_dat_in_i       (region_dat_in),
       .region_dat_out_valid_o(region_dat_out_valid),
       .region_dat_out_ready_i(region_dat_out_ready),
-      .region_dat_out_o      (region_dat_out),
+      .region_dat_out_o      (home_region_dat_out),
       .axi_ar_valid_o        (axi_ar_valid),
       .axi_ar_ready_i        (axi_ar_ready),
       .axi_ar_o              (axi_ar),
@@ -451,6 +565,9 @@ module cha_tb;
     for (int r = 0; r < NUM_REGIONS; r++) begin
       u_monitor.set_region_active(r, 0);
       region_epoch_expected[r] = 0;
+      region_live[r] = 0;
+      quiesce_commanded[r] = 0;
+      isolation_stepped[r] = 0;
     end
     rst_n = 1'b1;
     in_reset = 0;
@@ -541,18 +658,48 @@ module cha_tb;
            "hang: region %0d line 0x%0h not %s after %0d cycles", r, line, state.name(), waited));
   endtask
 
+  // Follow the epoch step of the isolation that ends a quiesce
+  logic [EPOCH_W-1:0] epoch_seen[NUM_REGIONS];
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (rst_n && quiesce_commanded[r] && !isolation_stepped[r] && region_epoch[r] != epoch_seen[r])
+      begin
+        region_epoch_expected[r] = (region_epoch_expected[r] + 1) % 4;
+        isolation_stepped[r] = 1;
+        region_live[r] = 0;
+      end
+      epoch_seen[r] = region_epoch[r];
+    end
+  end
+
+  // A region isolated by a quiesce must have had its epoch moved on at the isolation
+  task automatic check_isolation_step(int unsigned r);
+    logic [APB_DATA_W-1:0] state;
+    if (quiesce_commanded[r]) begin
+      u_apb.read(u_apb.region_reg(r, 12'h000), state);
+      if (state[1:0] == REGION_ISOLATED && !isolation_stepped[r])
+        fail($sformatf("region %0d isolated by a quiesce with its epoch unchanged", r));
+      if (state[1:0] == REGION_ISOLATED && state[5:4] != region_epoch_expected[r])
+        fail($sformatf(
+             "region %0d STATE 0x%0h before its enable, expected epoch %0d",
+             r,
+             state,
+             region_epoch_expected[r]
+             ));
+    end
+    quiesce_commanded[r] = 0;
+    isolation_stepped[r] = 0;
+  endtask
+
   // Window 0 over every line, window 1 off, then enable
   task automatic enable_region(int unsigned r);
-    u_apb.set_window(r, 0, 1, '0, '1);
-    u_apb.set_window(r, 1, 0, '0, '0);
-    region_epoch_expected[r] = (region_epoch_expected[r] + 1) % 4;
-    u_monitor.set_region_active(r, 1);
-    u_apb.enable_region(r, region_epoch_expected[r]);
+    enable_region_window(r, '0, '1);
   endtask
 
   task automatic enable_region_window(int unsigned r, cha_line_t base, cha_line_t limit);
     u_apb.set_window(r, 0, 1, base, limit);
     u_apb.set_window(r, 1, 0, '0, '0);
+    check_isolation_step(r);
     region_epoch_expected[r] = (region_epoch_expected[r] + 1) % 4;
     u_monitor.set_region_active(r, 1);
     u_apb.enable_region(r, region_epoch_expected[r]);
@@ -793,6 +940,8 @@ module cha_tb;
       "credit_overrun_active": test_credit_overrun_active();
       "credit_overrun_quiesce": test_credit_overrun_quiesce();
       "credit_overrun_reenable": test_credit_overrun_reenable();
+      "quiesce_request_at_isolation": test_quiesce_request_at_isolation();
+      "quiesce_stuck_request": test_quiesce_stuck_request();
       "reset_apb_in_flight": test_reset_apb_in_flight();
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "errlog_records": test_errlog_records();
@@ -816,6 +965,7 @@ module cha_tb;
       "victim_start_queue_full": test_victim_start_queue_full();
       "victim_bound_worst": test_victim_bound_worst();
       "timeout_recall_beats": test_timeout_recall_beats();
+      "shared_txn_id": test_shared_txn_id();
       default: begin
         if (test_name.len() > 5 && test_name.substr(0, 4) == "case_")
           run_case(test_name.substr(5, test_name.len() - 1));
@@ -844,6 +994,7 @@ module cha_tb;
     instance_id_strap = INSTANCE_W'(strap);
     instance_id = instance_id_strap;
     build();
+    epoch_tracked = 1;
     for (int r = 0; r < NUM_REGIONS; r++) region_epoch_expected[r] = 0;
     $display("TEST %s starting: seed %0d, instance %0d", test_name, seed, instance_id);
     fork

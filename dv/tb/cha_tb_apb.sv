@@ -99,6 +99,23 @@ module cha_tb_apb
       if (!pready_i) fail($sformatf("APB access to 0x%03h got no PREADY", addr));
       rdata  = prdata_i;
       slverr = pslverr_i;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        // A region isolated by a quiesce reads the epoch after the isolation step
+        if (epoch_tracked && !write && addr == region_reg(r, 12'h000) &&
+            prdata_i[1:0] == REGION_ISOLATED && quiesce_commanded[r] && !isolation_stepped[r] &&
+            prdata_i[5:4] == 2'(region_epoch_expected[r]))
+          fail($sformatf("region %0d isolated by a quiesce with its epoch unchanged", r));
+        // Note commands; a quiesce of a region that is not live is ignored by the home
+        if (write && addr == region_reg(r, RG_CMD) && strobe[0] && !slverr) begin
+          if (wdata[1]) begin
+            quiesce_commanded[r] = 0;
+            region_live[r] = 1;
+          end else if (wdata[0] && region_live[r]) begin
+            quiesce_commanded[r] = 1;
+            isolation_stepped[r] = 0;
+          end
+        end
+      end
     end
     psel_o <= 1'b0;
     penable_o <= 1'b0;

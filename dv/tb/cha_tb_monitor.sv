@@ -60,25 +60,36 @@ module cha_tb_monitor
   longint unsigned first_host_accept_edge;
   logic [EPOCH_W-1:0] epoch_q[NUM_REGIONS];
   bit region_active[NUM_REGIONS];
+  bit gate_open[NUM_REGIONS];
   bit trace;
 
   initial trace = $test$plusargs("trace");
 
-  // Credits the home counts for each region: loaded full in the cycle the epoch changes, one
-  // down for each request taken into the FIFO, and one up for each pulse after the enable's
-  // REGION_CREDITS pulses. Kept with nonblocking updates so both sampling blocks below see
-  // the value before this edge.
+  // Credits the home counts for each region: loaded full in the cycle an enable changes the
+  // epoch, zero from the epoch step of the isolation that ends a quiesce, one down for each
+  // request taken into the FIFO, and one up for each pulse after the enable's REGION_CREDITS
+  // pulses. Kept with nonblocking updates so both sampling blocks below see the value before
+  // this edge.
   int unsigned home_credit_q[NUM_REGIONS];
   int unsigned refill_left_q[NUM_REGIONS];
   logic [EPOCH_W-1:0] credit_epoch_q[NUM_REGIONS];
 
+  // The epoch step of the isolation that ends a quiesce leaves the count at zero
   function automatic int unsigned home_credits(int unsigned r);
-    return (region_epoch[r] != credit_epoch_q[r]) ? REGION_CREDITS : home_credit_q[r];
+    if (region_epoch[r] == credit_epoch_q[r]) return home_credit_q[r];
+    return quiesce_commanded[r] ? 0 : REGION_CREDITS;
+  endfunction
+
+  // Gate of a region: open while software keeps it live, and closed from the first cycle of
+  // the epoch that a quiesce ends in, before the test has seen the interrupt
+  function automatic bit region_open(int unsigned r);
+    if (!region_active[r] || !quiesce_commanded[r]) return region_active[r];
+    return !isolation_stepped[r] && region_epoch[r] == credit_epoch_q[r];
   endfunction
 
   // A region request that passes the isolation gate and the epoch check
   function automatic bit region_req_checked(int unsigned r);
-    return region_req_valid[r] && region_active[r] && region_req[r].epoch == region_epoch[r];
+    return region_req_valid[r] && region_open(r) && region_req[r].epoch == region_epoch[r];
   endfunction
 
   // ... and also finds a credit, so it enters the FIFO; an arrival is checked before a pulse
@@ -99,7 +110,8 @@ module cha_tb_monitor
         int unsigned count;
         int unsigned refill;
         count  = home_credits(r);
-        refill = (region_epoch[r] != credit_epoch_q[r]) ? REGION_CREDITS : refill_left_q[r];
+        refill = refill_left_q[r];
+        if (region_epoch[r] != credit_epoch_q[r]) refill = quiesce_commanded[r] ? 0 : REGION_CREDITS;
         if (region_req_taken(r)) count--;
         if (region_credit[r]) begin
           if (refill != 0) refill--;
@@ -165,10 +177,11 @@ module cha_tb_monitor
       if (host_dat_in_valid && host_dat_in_ready) ref_model.on_dat_in(HOST_PORT, host_dat_in);
       // The home drops what an isolated or failed region sends, and stale epochs
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        if (region_rsp_in_valid[r] && region_rsp_in_ready[r] && region_active[r] &&
+        gate_open[r] = region_open(r);
+        if (region_rsp_in_valid[r] && region_rsp_in_ready[r] && gate_open[r] &&
             region_rsp_in[r].epoch == region_epoch[r])
           ref_model.on_rsp_in(r, region_rsp_in[r]);
-        if (region_dat_in_valid[r] && region_dat_in_ready[r] && region_active[r] &&
+        if (region_dat_in_valid[r] && region_dat_in_ready[r] && gate_open[r] &&
             region_dat_in[r].epoch == region_epoch[r])
           ref_model.on_dat_in(r, region_dat_in[r]);
       end
@@ -176,13 +189,13 @@ module cha_tb_monitor
       // Region messages the home drops are counted and logged
       for (int r = 0; r < NUM_REGIONS; r++) begin
         if (region_rsp_in_valid[r] && region_rsp_in_ready[r] &&
-            !(region_active[r] && region_rsp_in[r].epoch == region_epoch[r]))
-          ref_model.on_region_drop(r, !region_active[r], 0, '0, region_rsp_in[r].trk_id);
+            !(gate_open[r] && region_rsp_in[r].epoch == region_epoch[r]))
+          ref_model.on_region_drop(r, !gate_open[r], 0, '0, region_rsp_in[r].trk_id);
         if (region_dat_in_valid[r] && region_dat_in_ready[r] &&
-            !(region_active[r] && region_dat_in[r].epoch == region_epoch[r]))
-          ref_model.on_region_drop(r, !region_active[r], 0, '0, region_dat_in[r].trk_id);
-        if (region_req_valid[r] && !(region_active[r] && region_req[r].epoch == region_epoch[r]))
-          ref_model.on_region_drop(r, !region_active[r], 1, region_req[r].addr,
+            !(gate_open[r] && region_dat_in[r].epoch == region_epoch[r]))
+          ref_model.on_region_drop(r, !gate_open[r], 0, '0, region_dat_in[r].trk_id);
+        if (region_req_valid[r] && !(gate_open[r] && region_req[r].epoch == region_epoch[r]))
+          ref_model.on_region_drop(r, !gate_open[r], 1, region_req[r].addr,
                                    region_req[r].txn_id);
         if (region_req_checked(r) && !region_req_taken(r)) begin
           if (trace)

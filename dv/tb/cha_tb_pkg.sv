@@ -180,6 +180,15 @@ package cha_tb_pkg;
     return '0;
   endfunction
 
+  // Quiesce commands written to a live region since its last enable, and whether the isolation
+  // that ends the quiesce has moved the region's epoch on. Only the top-level testbench follows
+  // the epoch, so only it sets epoch_tracked.
+  bit epoch_tracked;
+  int unsigned region_epoch_expected[NUM_REGIONS];
+  bit region_live[NUM_REGIONS];
+  bit quiesce_commanded[NUM_REGIONS];
+  bit isolation_stepped[NUM_REGIONS];
+
   // Measurement counters kept by the monitor
   longint unsigned r_beats;
   longint unsigned host_accepts;

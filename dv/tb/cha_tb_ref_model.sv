@@ -17,6 +17,7 @@ class cha_tb_ref_model;
     bit with_data;
     int unsigned beats;
     int unsigned full_beats;
+    logic [BEATS-1:0] seen;
   } snoop_t;
 
   typedef struct {
@@ -24,6 +25,7 @@ class cha_tb_ref_model;
     cha_line_t line;
     cha_opcode_e opcode;
     int unsigned beats;
+    logic [BEATS-1:0] seen;
   } data_req_t;
 
   typedef struct {
@@ -543,7 +545,7 @@ class cha_tb_ref_model;
     if (data_reqs[port][trk].valid)
       fail($sformatf(
            "%s: data request on tracker %0d while its previous one is open", port_name(port), trk));
-    data_reqs[port][trk] = '{valid: 1, line: line, opcode: opcode, beats: 0};
+    data_reqs[port][trk] = '{valid: 1, line: line, opcode: opcode, beats: 0, seen: '0};
 
     // Snoop data of a write-partial or writeback never meets a later memory read
     pending_cover.delete(line);
@@ -741,7 +743,8 @@ class cha_tb_ref_model;
         answered: 0,
         with_data: 0,
         beats: 0,
-        full_beats: 0
+        full_beats: 0,
+        seen: '0
     };
     if (port == HOST_PORT) host_present[line] = 0;
     else if (owner_of(line) == port) owner[line] = -1;
@@ -859,12 +862,28 @@ class cha_tb_ref_model;
       else if (data_reqs[port][trk].valid)
         region_data_cycle[port][data_reqs[port][trk].line] = cycle;
     end
+    // A beat whose number already arrived on the tracker changes nothing
+    if ((snoops[port][trk].valid && snoops[port][trk].seen[dat.beat]) ||
+        (!snoops[port][trk].valid && data_reqs[port][trk].valid &&
+         data_reqs[port][trk].seen[dat.beat])) begin
+      void'(take_unexpected(
+          $sformatf(
+              "%s: second beat %0d for tracker %0d", port_name(port), dat.beat, trk
+          ),
+          ERR_UNEXP_DATA,
+          port,
+          dat.trk_id
+      ));
+      return;
+    end
     if (snoops[port][trk].valid && (!snoops[port][trk].answered || snoops[port][trk].with_data)) begin
+      snoops[port][trk].seen[dat.beat] = 1'b1;
       write_shadow(snoops[port][trk].line, dat);
       snoops[port][trk].beats++;
       if (dat.byte_en == '1) snoops[port][trk].full_beats++;
       close_snoop(port, trk);
     end else if (data_reqs[port][trk].valid) begin
+      data_reqs[port][trk].seen[dat.beat] = 1'b1;
       write_shadow(data_reqs[port][trk].line, dat);
       data_reqs[port][trk].beats++;
       if (data_reqs[port][trk].beats == BEATS) data_reqs[port][trk].valid = 0;

@@ -30,6 +30,12 @@ module cha_tb_region
 );
 
   logic [EPOCH_W-1:0] epoch_q;
+  logic req_valid_reg;
+  cha_req_t req_reg;
+  bit epoch_request_armed;
+  cha_req_t epoch_request;
+  logic epoch_request_due;
+  longint unsigned epoch_request_cycle;
   int rsp_index;
   int dat_index;
   cha_rsp_t rsp_next;
@@ -45,8 +51,10 @@ module cha_tb_region
   int unsigned dat_burst;
 
   initial begin
-    req_valid_o = 1'b0;
-    req_o = '0;
+    req_valid_reg = 1'b0;
+    req_reg = '0;
+    epoch_request_armed = 0;
+    epoch_request_cycle = 0;
     snp_ready_o = 1'b0;
     rsp_in_valid_o = 1'b0;
     rsp_in_o = '0;
@@ -64,9 +72,22 @@ module cha_tb_region
     force_request  = 1;
   endtask
 
+  // Present one request in the first cycle of the next epoch, without a credit
+  task automatic send_at_epoch_change(cha_req_t req);
+    epoch_request = req;
+    epoch_request_armed = 1;
+  endtask
+
+  // The armed request follows epoch_i within the cycle, as a region whose valid was
+  // registered before it saw the new epoch would present it
+  assign epoch_request_due = epoch_request_armed && rst_n && epoch_i != epoch_q;
+  assign req_valid_o = req_valid_reg || epoch_request_due;
+  assign req_o = epoch_request_due ? epoch_request : req_reg;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_o <= 1'b0;
+      req_valid_reg <= 1'b0;
+      epoch_request_armed = 0;
       snp_ready_o <= 1'b0;
       rsp_in_valid_o <= 1'b0;
       rsp_out_ready_o <= 1'b0;
@@ -75,6 +96,13 @@ module cha_tb_region
       epoch_q <= '0;
       if (region[REGION] != null) region[REGION].reset();
     end else begin
+      if (epoch_request_due) begin
+        if (req_valid_reg)
+          fail($sformatf("region %0d: two requests in one cycle (testbench)", REGION));
+        epoch_request_armed = 0;
+        epoch_request_cycle = cycle;
+      end
+
       // Credits: zero on an epoch change, then count this cycle's pulse
       if (epoch_i != epoch_q) region[REGION].credits = 0;
       epoch_q <= epoch_i;
@@ -106,12 +134,12 @@ module cha_tb_region
 
       // Send a request only with a credit; every message carries the current epoch
       if (force_request) begin
-        req_valid_o <= 1'b1;
-        req_o <= forced_request;
+        req_valid_reg <= 1'b1;
+        req_reg <= forced_request;
         force_request = 0;
       end else if (region[REGION].forced_q.size() != 0) begin
-        req_valid_o <= 1'b1;
-        req_o <= region[REGION].forced_q.pop_front();
+        req_valid_reg <= 1'b1;
+        req_reg <= region[REGION].forced_q.pop_front();
       end else if (region[REGION].req_q.size() != 0 && (region[REGION].credits != 0 ||
                    region[REGION].credit_fault != 0) && !region[REGION].vanish) begin
         req_next = region[REGION].req_q.pop_front();
@@ -119,10 +147,10 @@ module cha_tb_region
         if (region[REGION].credits != 0) region[REGION].credits--;
         else region[REGION].credit_fault--;
         if (region[REGION].failed) region[REGION].complete(req_next.txn_id);
-        req_valid_o <= 1'b1;
-        req_o <= req_next;
+        req_valid_reg <= 1'b1;
+        req_reg <= req_next;
       end else begin
-        req_valid_o <= 1'b0;
+        req_valid_reg <= 1'b0;
       end
 
       if (!(rsp_in_valid_o && !rsp_in_ready_i)) begin

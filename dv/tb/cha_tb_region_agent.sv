@@ -23,6 +23,8 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
   int unsigned credit_fault;
   // Pulses that pay for requests the home took without a credit, before any adds to credits
   int unsigned credit_debt;
+  // Recall answers that send a second beat 0, with another word 0, between their beats
+  int unsigned duplicate_beats;
 
   // Set while the region is failed: what it still sends is dropped by the home, so its
   // requests end as soon as they leave
@@ -56,6 +58,7 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
     credits = 0;
     credit_fault = 0;
     credit_debt = 0;
+    duplicate_beats = 0;
     last_snoop_trk.delete();
     last_grant_trk.delete();
   endfunction
@@ -179,6 +182,13 @@ class cha_tb_region_agent extends cha_tb_requester #(region_line_t);
     if (entry.state == OWN_DIRTY) begin
       push_rsp(RSP_SNP_ACK_DATA, snp.trk_id, KIND_SNOOP);
       push_line(snp.trk_id, entry.data, entry.poison, '1, KIND_SNOOP);
+      if (duplicate_beats != 0) begin
+        dat_item_t copy;
+        copy = dat_q[dat_q.size()-2];
+        copy.msg.data[63:0] = ~copy.msg.data[63:0];
+        dat_q.insert(dat_q.size() - 1, copy);
+        duplicate_beats--;
+      end
     end else begin
       push_rsp(RSP_SNP_ACK, snp.trk_id, KIND_SNOOP);
     end

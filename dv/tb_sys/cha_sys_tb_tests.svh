@@ -477,7 +477,7 @@
     if (drained != quarter.size())
       fail($sformatf("%0d recalls answered with data in the drain, expected %0d", drained,
                      quarter.size()));
-    u_home_apb.read_expect(REGION0_STATE, 32'h33, {26'h0, 2'd1, 2'h0, REGION_ISOLATED},
+    u_home_apb.read_expect(REGION0_STATE, 32'h33, {26'h0, 2'd2, 2'h0, REGION_ISOLATED},
                            "region 0 state after the quiesce");
     u_home_apb.read_expect(HOME_IRQ_STATUS, IRQ_REGION_FAILED, '0, "region failed bits");
     u_home_apb.write(HOME_IRQ_STATUS, IRQ_QUIESCE_DONE0);
@@ -504,11 +504,11 @@
 
     set_home_window(1, WINDOW1_BASE, WINDOW1_LIMIT);
     u_home_apb.write(REGION0_WIN_ENABLE, 32'h3);
-    enable_region(2);
+    enable_region(3);
     enable_model_homes();
-    cache_apb.expect_read(RC_REG_HOME_STATUS, 32'h200, 32'h300, "home 0 epoch at the cache");
+    cache_apb.expect_read(RC_REG_HOME_STATUS, 32'h300, 32'h300, "home 0 epoch at the cache");
     enable_port();
-    note("reload: port enabled with epoch 2");
+    note("reload: port enabled with epoch 3");
 
     // Checked traffic on old lines and on the new window
     for (int i = 0; i < 64; i++) later.push_back(quarter[8*i+urange(0, 7)]);

@@ -138,6 +138,32 @@
     if (want == REGION_ISOLATED || want == REGION_FAILED) u_monitor.set_region_active(r, 0);
   endtask
 
+  // Check the poison that memory holds for a line: none, or every word after a write
+  function automatic void expect_memory_line(cha_line_t line, bit poisoned, int line_number);
+    line_poison_t poison;
+    int unsigned  writes;
+    poison = mem_read_poison(line);
+    writes = mem_writes.exists(line) ? mem_writes[line] : 0;
+    note($sformatf(
+         "case line %0d: memory line 0x%0h poison %b, written %0d times",
+         line_number,
+         line,
+         poison,
+         writes
+         ));
+    if (poisoned && (poison != '1 || writes == 0))
+      fail($sformatf(
+           "case line %0d: memory line 0x%0h poison %b, expected written all poisoned",
+           line_number,
+           line,
+           poison
+           ));
+    if (!poisoned && poison != '0)
+      fail($sformatf(
+           "case line %0d: memory line 0x%0h poison %b, expected clean", line_number, line, poison
+           ));
+  endfunction
+
   // Agent number of a case-file word: regions by number, the host as HOST_PORT, else -1
   function automatic int parse_agent(string word);
     int number;
@@ -157,6 +183,7 @@
     int unsigned commands;
     cha_req_t stray;
     logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] mask;
     string dirs[$];
     string path;
     string text;
@@ -266,7 +293,8 @@
         else begin
           u_apb.read(12'(register_address(words[1])), value);
           note($sformatf("case line %0d: %s reads 0x%08h", line_number, words[1], value));
-          if (words[0] == "expect_reg" && value != 32'(parse_number(words[2])))
+          mask = (count > 3) ? 32'(parse_number(words[3])) : '1;
+          if (words[0] == "expect_reg" && (value & mask) != (32'(parse_number(words[2])) & mask))
             fail($sformatf(
                  "case line %0d: %s reads 0x%08h, expected 0x%08h",
                  line_number,
@@ -295,7 +323,11 @@
         else if ((words[1] == "stall" || words[1] == "unstall") && words[2] == "writes") begin
           u_memory.aw_ready_pct = (words[1] == "stall") ? 0 : 100;
           u_memory.w_ready_pct  = (words[1] == "stall") ? 0 : 100;
-        end
+        end else if ((words[1] == "stall" || words[1] == "unstall") && words[2] == "reads")
+          u_memory.ar_ready_pct = (words[1] == "stall") ? 0 : 100;
+        else if (words[1] == "expect" && names.exists(words[2]) &&
+                 (words[3] == "clean" || words[3] == "poisoned"))
+          expect_memory_line(names[words[2]], words[3] == "poisoned", line_number);
         else why = "unknown memory knob or line";
       end else if (words[0] == "wait_snoop" || words[0] == "wait_state") begin
         agent = parse_agent(words[1]);
@@ -364,6 +396,13 @@
             region[agent].push_stale_rsp(cha_epoch_t'(words[3].atoi()));
           else if (words[2] == "dat") region[agent].push_stale_dat(cha_epoch_t'(words[3].atoi()));
           else why = "stale needs req, rsp or dat";
+        end else if (words[1] == "duplicate" && words[2] == "beat") begin
+          // The copy is dropped by the home, so the reference model takes it as unexpected
+          if (agent == HOST_PORT) why = "only regions send a duplicate beat";
+          else begin
+            region[agent].duplicate_beats++;
+            ref_model.unexpected_allowed++;
+          end
         end else if (words[1] == "delay") begin
           if (agent == HOST_PORT) begin
             host.delay_min[kind] = words[3].atoi();

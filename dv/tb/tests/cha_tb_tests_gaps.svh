@@ -26,7 +26,7 @@
 
   // Switch the checks that assume region 0 keeps to its own credits, for a test that breaks
   // the rule on purpose. The response bound is among them because it counts every region
-  // request with the current epoch as taken, so a dropped one would age its line until the
+  // request with the current epoch as taken, so a dropped one would stay unanswered until the
   // region leaves the active and quiescing states.
   function automatic void region_rule_checks(bit on);
     if (on) begin

@@ -166,3 +166,37 @@
                    lost));
     flush_and_compare();
   endtask
+
+  // Requests with one transaction ID. Region 0 sends a read-own and then a write-partial of
+  // another line with the same ID, twice, so the write-partial's data request leaves while the
+  // read-own waits for memory. The host then reads one line and evicts another with one ID.
+  task automatic test_shared_txn_id();
+    cha_line_t lines[6];
+    start();
+    quiet_knobs();
+    enable_region(0);
+    foreach (lines[i]) lines[i] = fresh_line();
+    host_do(OP_READ_SHARED, lines[5]);
+    wait_idle("host read before the shared IDs");
+
+    shared_txn_id = TXN_ID_W'(NUM_TXN_IDS - 1);
+    share_txn_ports = '0;
+    share_txn_ports[0] = 1'b1;
+    share_txn_ports[HOST_PORT] = 1'b1;
+    for (int pair = 0; pair < 2; pair++) begin
+      note($sformatf("region 0: read-own of line 0x%0h, then write-partial of line 0x%0h, one ID",
+                     lines[2*pair], lines[2*pair+1]));
+      region_do(0, OP_READ_OWN, lines[2*pair]);
+      while (region[0].req_q.size() != 0 && error_count == 0) tick();
+      tick(2);
+      region_do(0, OP_WRITE_PARTIAL, lines[2*pair+1]);
+      wait_idle("read-own and write-partial with one ID");
+    end
+
+    note("host: read-shared and evict of two lines, one ID");
+    host_do(OP_READ_SHARED, lines[4]);
+    host_do(OP_EVICT, lines[5]);
+    wait_idle("host read and evict with one ID");
+    share_txn_ports = '0;
+    flush_and_compare();
+  endtask

@@ -74,7 +74,7 @@
     void'(region[0].flush());
     wait_idle("region 0 flush");
 
-    note("three more quiesce and enable rounds: the fifth enable wraps the epoch to 1");
+    note("three more quiesce and enable rounds, two epoch steps each: the fifth enable gives 1");
     for (int round = 0; round < 3 && error_count == 0; round++) begin
       u_apb.write(u_apb.region_reg(0, 12'h004), 32'h1);
       waited = 0;
