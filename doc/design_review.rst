@@ -588,3 +588,39 @@ microarchitecture and worked cases through these points.
      - minor
      - The specification counts only the requests that the abort ended.
      - ``rc_abort_waiting_for_entry``, ``rc_abort_cmd``
+
+Review of the credit held across a quiesce
+------------------------------------------
+
+The plan moves a region's epoch on at the isolation that ends a quiesce and
+holds the home's credit count of the region at 0 from that epoch change until
+the next enable, so a region that holds credits across the quiesce loses them
+at its port. The cases were worked cycle by cycle against the requirements, the
+plan and the interface specification (Region credits, Epoch, Quiesce, Region
+timeout and failure), with the region cache as a region that aborts a home at
+each of its epoch changes. Nothing was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 9 30 23
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Q1
+     - A quiescing region holds one credit and registers its request valid from its count. The home decides the isolation in cycle ``t``, in which no request arrives, and the new epoch, the isolated state and the zero count appear in ``t + 1``. The region committed its request in ``t`` with the credit still counted and presents it in ``t + 1`` with the old epoch, so it is dropped as isolated and never answered, which is the fault the plan sets out to mend. The port rule does not say whether a request in the cycle of an epoch change is paid, and the plan's request "sent in the isolation cycle" is taken in ``t`` but would find the gate closed in ``t + 1``. Driving the new epoch in ``t`` instead makes ``region_epoch_o`` depend on ``region_req_valid_i`` in the same cycle, and the region cache, which masks its request valid with its epoch compare, then closes a combinational loop through the port.
+     - serious
+     - The decision in cycle ``t`` takes the requests of cycle ``t``, and the new epoch, the isolated state and the zero count follow from the registered decision in ``t + 1``. The port rule states that no request may be presented in a cycle in which ``region_epoch_o`` differs from the cycle before, and that such a request is dropped as isolated, so a region with a registered valid must mask it with the epoch compare, as the region cache does.
+     - ``quiesce_request_at_isolation``
+   * - Q2
+     - A region's request valid sticks high after its credits are spent, for example a broken accelerator that sends an evict every cycle, each dropped as ``ERR_NO_CREDIT``. Software quiesces the region, the walk finds nothing to recall and every isolation condition holds, but a request arrives in every cycle, so the isolation is never decided. No wait runs on the region, so it never fails, and an enable is ignored while it is quiescing, so it can no longer be reloaded. A stuck request with a stale epoch does the same while the home's count is above 0, because it charges no credit. Without the plan such a region is isolated and its requests are then dropped as isolated.
+     - serious
+     - Only a request that passes the gate, epoch and credit checks, and so enters the FIFO, postpones the isolation. After the command the region can spend only the credits the home counted, so the isolation is postponed a bounded number of times.
+     - ``quiesce_stuck_request``
+   * - Q3
+     - Cases that held: a request with a held credit in the decision cycle (the isolation waits and the request is answered as in any quiesce), a quiesce while pulses after an enable are still owed (both counts 0 from the isolation), a failure during the quiesce and in the cycle the isolation would be decided (the expiry wins and the epoch stays), a second region quiescing (only its own epoch moves), an enable in the cycle after the isolation (two epoch changes in consecutive cycles, the count zeroed then loaded, pulses from the cycle after the load), wraparound after two reloads instead of four (nothing is queued for the region at either step), stale messages of both old epochs (dropped as isolated while isolated and as stale after the enable), the region cache (its abort at the isolation finds nothing outstanding, and a request parked then is ended with an error by the abort at the enable), and ``STATE`` and ``CREDIT_COUNT`` reads (the isolation epoch and 0 while isolated).
+     - none
+     - none. The Epoch section, the isolation row of the credit table and the region cache's reload and abort text change with the plan.
+     - ``case_quiesce_held_credit``, ``quiesce_request_at_isolation``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``, ``case_epoch_wrap``, ``quiesce_reenable``, ``case_quiesce_then_fail`` and ``sys_quiesce_full``; an enable in the cycle after the isolation has no test of its own

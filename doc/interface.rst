@@ -12,10 +12,63 @@ a region receives is a recall.
 
 This page specifies everything seen at the ports and registers of ``cha_top``.
 Types, opcodes and sizes are those of the package ``cha_pkg``, whose identifiers
-are used throughout. Figures are for the product sizes (``NUM_REGIONS`` = 4,
-``NUM_TRACKERS`` = 64, ``SF_SETS`` = 512, ``SF_WAYS`` = 16, ``NUM_VICTIMS`` = 24,
-``REGION_CREDITS`` = 8). The formal sizes change the figures but none of the
-rules.
+are used throughout. Figures are for the product sizes. The formal sizes
+(``CHA_FORMAL_SIZE``) change the figures but none of the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 24 16 16
+
+   * - Parameter
+     - Name
+     - Product
+     - Formal
+   * - Regions
+     - ``NUM_REGIONS``
+     - 4
+     - 2
+   * - Tracker entries
+     - ``NUM_TRACKERS``
+     - 64
+     - 4
+   * - Victim slots, and tracker entries reserved for victims
+     - ``NUM_VICTIMS``, ``VICTIM_RESERVE``
+     - 24, 16
+     - 1, 1
+   * - Tracker entries for requests and walk transactions
+     - ``REQUEST_LIMIT``
+     - 48
+     - 3
+   * - Filter sets, and the address bits of set and tag
+     - ``SF_SETS``
+     - 512, [16:8], [47:17]
+     - 4, [9:8], [47:10]
+   * - Filter ways
+     - ``SF_WAYS``
+     - 16
+     - 2
+   * - Credits a region gets at enable
+     - ``REGION_CREDITS``
+     - 8
+     - 2
+   * - Memory reads in flight
+     - ``MEM_READS``
+     - 48
+     - 4
+   * - Writeback buffer lines
+     - ``WB_LINES``
+     - 16
+     - 2
+   * - Allocation FIFO entries
+     - ``ALLOC_FIFO_DEPTH``
+     - 64
+     - 4
+   * - ``WALK_LIMIT`` reset and field width
+     - ``WALK_MAX``
+     - 16, 5 bits
+     - 1, 1 bit
+
+At the formal sizes ``CONFIG`` resets to 0x00001042 and ``CREDITS`` to 2.
 
 Clock and reset
 ---------------
@@ -799,7 +852,11 @@ lost to the reset of the count. While the region is active, the home sends one
 further pulse for every request that leaves the FIFO, at the earliest in the
 cycle after the request arrived. The home sends no pulse while the region is
 quiescing, isolated or failed, and pulses still owed when the region leaves the
-active state are never sent. A region that follows these rules never holds more
+active state are never sent. The isolation that ends a quiesce changes
+``region_epoch_o[r]`` too and sends no pulse, so from then on the region holds no
+credit until the next enable. The region's count is already zero in the cycle
+in which the new epoch first appears, so a request presented in that cycle
+breaks these rules and is dropped. A region that follows these rules never holds more
 than ``REGION_CREDITS`` credits.
 
 The home keeps its own count of the credits each region holds, which software
@@ -817,7 +874,7 @@ changes as follows.
      - Home's count
    * - Reset
      - 0
-   * - The cycle in which ``region_epoch_o[r]`` takes a new value (an enable)
+   * - The cycle in which an enable gives ``region_epoch_o[r]`` a new value
      - ``REGION_CREDITS``, whatever it was before
    * - A request that passes the gate, epoch and credit checks and enters the FIFO
      - down by one
@@ -829,15 +886,15 @@ changes as follows.
      - unchanged, because the count was loaded full
    * - The quiesce command, and the whole quiesce
      - unchanged, apart from the requests that enter the FIFO
-   * - Isolation at the end of a quiesce
-     - unchanged, and kept while isolated
+   * - The cycle in which the isolation that ends a quiesce gives ``region_epoch_o[r]`` a new value, and every cycle while the region is isolated
+     - 0
    * - The cycle in which the region fails, and every cycle while it is failed
      - 0
 
 Every change takes effect at the end of the cycle of its event, except the load
-at an enable and the zero at a failure, which already hold in the cycle of the
-event. A request that arrives in cycle ``t`` is checked against the count as it
-stands in cycle ``t``, before the changes of that cycle are applied. A credit
+at an enable and the zero at an isolation or a failure, which already hold in the
+cycle of the event. A request that arrives in cycle ``t`` is checked against the
+count as it stands in cycle ``t``, before the changes of that cycle are applied. A credit
 pulse sent in cycle ``t`` therefore does not pay for a request that arrives in
 cycle ``t``, so with the count at zero that request is dropped and the count is 1
 from cycle ``t + 1``.
@@ -845,7 +902,7 @@ from cycle ``t + 1``.
 The home's count is never below the count of a region that follows the rules,
 so such a region never has a request dropped for want of a credit. It is above
 the region's own count only while pulses sent after an enable are still owed,
-or after a quiesce that began before all of them were sent. The count, the
+or during a quiesce that began before all of them were sent. The count, the
 FIFO's entries and the pulses owed for requests that left the FIFO together
 never exceed ``REGION_CREDITS``. A request that finds the count above zero
 therefore always finds room in the FIFO, and a request dropped because the FIFO
@@ -854,16 +911,19 @@ is full also finds the count at zero.
 A quiescing region can use only the credits that the home counted at the quiesce
 command, because no pulse is sent and no count is added while it quiesces. So at
 most ``REGION_CREDITS`` requests of the region enter the home after the command.
+From the quiesce command on, a credit that the region holds pays for one request
+until the isolation, and the isolation takes back every credit still held.
 
 Epoch
 ~~~~~
 
-``region_epoch_o[r]`` is the region's current epoch. It is 0 after reset, and
-every enable sets it to the next value modulo 4, so the first enable gives 1 and
-the fifth gives 1 again. Every region-to-home request, response and data beat
-must carry the current epoch in its ``epoch`` field. A message whose epoch
-differs is dropped at the port (see Errors). The host's ``epoch`` fields are
-ignored.
+``region_epoch_o[r]`` is the region's current epoch. It is 0 after reset. Every
+enable and the isolation that ends every quiesce set it to the next value modulo
+4, and a failure leaves it unchanged. The first enable gives 1, the isolation
+that ends its quiesce gives 2 and the next enable 3. Every region-to-home
+request, response and data beat must carry the current epoch in its ``epoch``
+field. A message whose epoch differs is dropped at the port (see Errors). The
+host's ``epoch`` fields are ignored.
 
 Data beats
 ~~~~~~~~~~
@@ -1184,7 +1244,8 @@ Every place that holds data (the data buffer, the writeback buffer when it merge
 a write into a buffered line, and therefore memory) applies one rule to each
 64-bit word. A poisoned write sets the word's poison bit. A write that is not
 poisoned clears the bit only if it writes all eight bytes of the word, and
-otherwise leaves it as it was. Memory data fills only bytes that no requester,
+otherwise leaves it as it was. A word with no byte enabled is not written, but a
+poison bit set for it still sets the word's poison bit. Memory data fills only bytes that no requester,
 snoop or recall data has written, and brings its RPOISON bit into every word it
 fills. This holds also when memory data and requester, snoop or recall data for
 one line and beat reach the home in the same cycle (for example a recall
@@ -1202,7 +1263,13 @@ A transaction waits on a region when it needs the region's recall answer or
 recall data, the region's write data after a data request, or its acknowledge
 after data or a completion with a grant, and also while a message to the region
 waits for the region to accept it. Each such wait runs the region's timer, which
-expires after ``TIMEOUT`` cycles. When a message is presented to an otherwise
+expires after ``TIMEOUT`` cycles. Each wait is timed on its own from its start,
+and no other traffic restarts it. A recall is timed from the cycle it is
+presented, and a response or data beat from the cycle it enters the port's
+outbound queue or finds that queue full, so one queued behind others is timed
+before it is presented. While the region holds a response or data beat with its
+ready low, one more timer runs on the two channels together, from the first such
+cycle to a cycle in which neither is held. When a message is presented to an otherwise
 idle region port in cycle ``t`` and the region never answers it, the timer
 expires in a cycle between ``t + TIMEOUT`` and ``t + TIMEOUT + 8``. The host has
 no timeout.
@@ -1270,7 +1337,8 @@ failure.
 A region message that arrives in the expiry cycle, such as a late writeback's
 data or a late recall answer, is dropped with the others. The transaction it
 would have completed is resolved as in the table, so the outcome is clean and
-counted. A message that arrives one cycle earlier is taken normally.
+counted. A message taken in the 5 cycles before the expiry cycle completes its
+transaction as usual, and the region still fails.
 
 Regions
 -------
@@ -1290,7 +1358,7 @@ Each region has one of four states, read from its ``STATE`` register with the
      - Behaviour at the region's port
    * - isolated
      - 0
-     - Every input is dropped and counted. Outputs are idle and no credits are returned. Entered at reset and when a quiesce completes.
+     - Every input is dropped and counted. Outputs are idle, no credits are returned and the home counts none for the region. Entered at reset and when a quiesce completes, which moves ``region_epoch_o`` to the next epoch.
    * - active
      - 1
      - Normal operation. Credits are returned as requests leave the FIFO.
@@ -1333,8 +1401,10 @@ Quiesce
 ~~~~~~~
 
 After the quiesce command, the home keeps taking the requests that the region
-sends with credits it still holds (at most ``REGION_CREDITS``) and answers them.
-Requests beyond the home's credit count are dropped as at any other time.
+sends with credits it still holds (at most ``REGION_CREDITS``) and answers them,
+up to the isolation, which takes back every credit still held (see Region
+credits). Requests beyond the home's credit count are dropped as at any other
+time.
 Once none of the region's requests is left in the home, it walks all 512 filter
 sets once and recalls every line the region owns. The region must keep answering
 recalls, acknowledging data and accepting completions until it is isolated.
@@ -1358,8 +1428,8 @@ cases.
 
 The region becomes isolated only when all of the following hold:
 
-* Its ingress FIFO and the ingress stages hold none of its requests, and no
-  tracker holds a request from it.
+* Its ingress FIFO and the ingress stages hold none of its requests, none enters
+  the FIFO in that cycle, and no tracker holds a request from it.
 * The walk has covered every set since the region joined it, and every
   transaction the walk spawned has ended.
 * No victim slot names the region.
@@ -1374,17 +1444,20 @@ scrubbed as for any failure, and the pending recalls act as scrubs of their
 lines. Its timer runs on every wait during the quiesce, including queued
 outbound messages that it does not accept, so a region that stops working while
 quiescing fails instead of being isolated. In the cycle it is isolated, its gate
-closes and ``IRQ_STATUS`` sets its quiesce-done bit.
+closes, ``region_epoch_o[r]`` moves to the next epoch and ``IRQ_STATUS`` sets its
+quiesce-done bit. Because the isolation waits for a cycle in which no request of
+the region enters the FIFO, every request sent with a held credit before the
+new epoch appears is taken and answered.
 
 A second region can start a quiesce while the first is being walked. It joins
 the walk at the first set not yet read and finishes when the walk comes back
 round to that set. A timeout of one region while another is mid-drain fails the
 first and leaves the other's drain running.
 
-At the formal sizes, with every requester answering at once and memory answering
-in the cycle after each request, ``irq_o`` must rise within 80 cycles of the
-access phase of the ``CMD`` quiesce write, with the quiesce-done interrupt
-enabled. This applies to an idle region and to a region that has a request in flight on each of
+At the formal sizes with two line addresses, every ready high, every requester
+answering in the cycle after it takes a message and memory in the cycle after
+each request, ``irq_o`` must rise within 80 cycles of the access phase of the
+``CMD`` quiesce write, with the quiesce-done interrupt enabled. This applies to an idle region and to a region that has a request in flight on each of
 its credits at the command and owns a line that must be recalled. The proof
 ``quiesce`` of ``make formal-deep`` is written for this bound, and the test plan
 (Formal properties) gives its status.
@@ -1392,17 +1465,19 @@ its credits at the command and owns a line that must be recalled. The proof
 Epoch wraparound
 ~~~~~~~~~~~~~~~~
 
-Each enable moves the epoch on by one modulo 4. After four reloads the epoch
-returns to a value used before, which is safe because a region zeroes its
-credits and the home has dropped and discarded every message of the previous
-epoch. From the cycle after the enable write, a message that carries any epoch
-other than the current one is dropped.
+A quiesce and the enable after it move the epoch on by two modulo 4, one at the
+isolation and one at the enable, and an enable after a failure moves it on by
+one. After two reloads the epoch returns to a value used before, which is safe
+because a region zeroes its credits and the home has dropped and discarded every
+message of the previous epoch. From the cycle after the enable write, a message
+that carries any epoch other than the current one is dropped.
 
 Registers
 ---------
 
 The registers are 32 bits wide on the APB4 port, at the byte offsets below.
-``PREADY`` is always high, so every access takes two cycles. Reads have no side
+``PREADY`` is always high, so every access takes two cycles. A read returns the
+values that the registers hold in its setup cycle. Reads have no side
 effects. Bits not listed read as 0 and ignore writes. A write changes only the
 bytes whose ``PSTRB`` bit is set, and a write-one-to-clear clears only bits in
 those bytes. ``CMD`` acts only if ``PSTRB[0]`` is set, and any write to
@@ -1410,7 +1485,8 @@ those bytes. ``CMD`` acts only if ``PSTRB[0]`` is set, and any write to
 for a write to a read-only register and for a ``CMD`` write with both quiesce
 and enable set while ``PSTRB[0]`` is set, and such a write changes nothing.
 Reading a write-only register returns 0 without an error. Region blocks for
-regions that do not exist are unmapped.
+regions that do not exist are unmapped, and their ``IRQ_STATUS`` and
+``IRQ_ENABLE`` bits read as 0 and ignore writes.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -1577,8 +1653,8 @@ Interrupt
 
 A status bit is set by its event and cleared by writing 1 to it. An event in the
 same cycle as the clearing write leaves the bit set. ``irq_o`` is the OR of every
-status bit whose enable bit is set. It rises within 2 cycles of the event or of
-the enabling write, and falls within 2 cycles of the write that clears the last
+status bit whose enable bit is set. It rises within 2 cycles of the event (3 for
+bit 18) or of the enabling write, and falls within 2 cycles of the write that clears the last
 enabled bit.
 
 .. list-table:: Status events

@@ -121,8 +121,13 @@ streams, one per beat number (``ing_dbuf_wr_valid_q[beat]``, ``ing_dbuf_wr_q[bea
 and one ``dbuf_ing_wr_ready_q`` for both). The ingress forwards a beat only if
 ``trk_ing_dat_expect[slot]`` with ``trk_ing_dat_port[slot]`` (requester data after a
 data request) or ``snp_ing_dat_expect[slot]`` with ``snp_ing_dat_port[slot]`` (snoop
-or recall data) names the sending port. Other beats are dropped and logged as
-unexpected data. Each port holds one beat in its input register, and each stream
+or recall data) names the sending port and the slot has not yet taken a beat
+with that beat number. Other beats are dropped and logged as unexpected data.
+Because the tracker and the snoop engine count a beat only when the data buffer
+reports it, the ingress keeps its own bit per slot and beat number, set from the
+write register pair and cleared in any cycle in which neither flag of the slot
+is high, and compares the held beat with the write register for the beat passed
+in the cycle before. Each port holds one beat in its input register, and each stream
 picks round-robin among the ports whose held beat has its beat number, so two
 beats from different ports can leave the ingress in one cycle. The two winners
 load one register pair, which the data buffer takes as a whole.
@@ -320,8 +325,11 @@ Failure, quiesce and reset
 A queued record that names a region keeps that region busy, so a quiesce does
 not isolate a region while a victim of it waits for an entry. A queued victim
 whose owner fails starts as usual, finds its recall target failed and writes
-the line to memory poisoned, as a running victim does. A reset empties the
-queue and frees every entry.
+the line to memory poisoned, as a running victim does. The evict lookup of a
+failed region's read-own parks on the slot when its line has become a victim.
+One cycle after that park, the queued record of the slot loses the region as
+owner and a running victim drops its recall of the region, so the line is not
+poisoned. A reset empties the queue and frees every entry.
 
 The allocation FIFO
 ~~~~~~~~~~~~~~~~~~~
@@ -593,7 +601,9 @@ of any kind, so a blocked port never holds up another. The tracker counts the
 response as sent when the command is taken. For a region's read-own,
 ``rsp_trk_dat_sent_q`` also reports by slot, one cycle later, each data beat that the
 region's port accepted, and a failure of the region decides from it whether the
-region ever held the line. An error command sends an error completion, or two
+region ever held the line. ``rsp_trk_datareq_sent_q`` likewise reports each
+``RSP_COMP_DATAREQ`` that a region's port accepted, and a failure cancels a
+write-partial whose data request the region never took. An error command sends an error completion, or two
 beats of error data with every poison bit set, without reading the buffer.
 
 Region control
@@ -601,8 +611,9 @@ Region control
 
 ``rcm_state`` gives each region's state. The ingress accepts region input only in
 ``REGION_ACTIVE`` and ``REGION_QUIESCING``, and returns credits only in
-``REGION_ACTIVE``. ``rcm_credit_refill`` pulses in the cycle in which a region's new
-epoch first appears, and the ingress then returns the full credit count.
+``REGION_ACTIVE``. ``rcm_epoch`` moves on at every enable and at the isolation
+that ends a quiesce. ``rcm_credit_refill`` pulses in the cycle in which an
+enable's epoch first appears, and the ingress then returns the full credit count.
 ``rcm_failed`` is high while a region is failed. A region's outbound queues present nothing while it is isolated or
 failed, and are emptied on failure. Idle and busy vectors from the ingress,
 tracker, snoop engine and response unit let the region controller decide when a
@@ -619,10 +630,10 @@ enable's pulses go first. Only a pulse for a request that left the FIFO adds to
 the held count. Leaving the active state clears both owed counters.
 
 The held count is loaded with ``REGION_CREDITS`` by ``rcm_credit_refill`` and
-forced to zero while ``rcm_state`` is ``REGION_FAILED``. Both act on the value a
+forced to zero while ``rcm_state`` is ``REGION_ISOLATED`` or ``REGION_FAILED``. Both act on the value a
 request is checked against in the same cycle, ahead of the register, so an
-arrival in the first cycle of a new epoch sees the full count and an arrival in
-the expiry cycle meets a zero count behind a closed gate. A request that passes
+arrival in the first cycle of an enable's epoch sees the full count and an
+arrival in the isolation or expiry cycle meets a zero count behind a closed gate. A request that passes
 the gate and epoch checks is pushed only if that value is above zero and the
 FIFO has room, and it lowers the count at the end of the cycle. Otherwise it
 raises ``ing_reg_credit_drop`` and a record on the region's request lane. The
@@ -675,6 +686,8 @@ region's hand-offs count as ended when no walk transaction is in flight. A
 hand-off that arrives after the region's pass has ended clears its done state
 again. Region control isolates the region when the walk is done for it, no
 tracker is busy with it, and its ingress, snoop and response queues are idle.
+The ingress counts a request entering the region's FIFO in that cycle as busy,
+so the new epoch never strands a request sent with a held credit.
 
 The following cases were checked against this rule.
 

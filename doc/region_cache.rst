@@ -76,8 +76,9 @@ software sets ``FAB_CTRL.ENABLE``.
 ``fab_clk`` runs or not, while the core keeps running and keeps answering the
 homes. It has these effects:
 
-* Requests still in the request FIFO are discarded. They never reach the core
-  and get no response.
+* Requests still in the request FIFO when the core sees the reset are
+  discarded. They never reach the core and get no response. A request the core
+  takes before it sees the reset is one already in the core (below).
 * Requests already in the core complete as usual, including their traffic to
   the homes, and their responses are dropped at the crossing.
 * ``acc_req_ready_o`` and ``acc_rsp_valid_o`` are low while ``fab_rst_n`` is
@@ -253,7 +254,7 @@ number. Responses and data beats carry ``txn_id`` 0.
    * - ``OP_EVICT``
      - A clean victim leaves the cache.
    * - ``RSP_ACK``
-     - Both beats of a grant are in the fill buffer. It carries the grant's ``trk_id`` and is sent within 4 cycles of the second beat, whatever the pipeline and the fabric do.
+     - Both beats of a grant are in the fill buffer. It carries the grant's ``trk_id``. Whatever the pipeline and the fabric do, it is sent within 4 cycles of the second beat when the home takes responses at once, no other home's beat waits for the fill buffer and no recall answer of its home is queued. Each such beat or answer ahead of it adds a cycle.
    * - ``RSP_SNP_ACK``
      - The answer to a recall of a line held clean or not held (see below).
    * - ``RSP_SNP_ACK_DATA``
@@ -277,7 +278,9 @@ Recalls
 The cache takes every recall, response and data beat of a home without waiting
 for any of its own requests, for a credit, or for the fabric. A recall of a line
 is answered exactly once, through the port it came from, with the recall's
-``trk_id``, whatever its ``opcode`` field holds.
+``trk_id``, whatever its ``opcode`` field holds. A line is Invalid to every
+request that enters the pipeline after its recall, so its read-own may leave
+before the recall's answer, and the home serves it after the recall.
 
 .. list-table::
    :header-rows: 1
@@ -394,11 +397,11 @@ the new epoch, which is acknowledged as usual.
 the abort ended has had its error response, and ``IRQ_STATUS`` bit ``4 + h`` is
 then set. Requests parked when the abort comes are not counted, because they
 take entries after the abort and wait on the home. An error answer with no abort
-sets neither bit. This happens at every abort, the epoch change of an
-enable included. An abort that ended at least one entry also logs
+sets neither bit. This happens at every abort, the epoch changes at a home's
+isolation and enable included. An abort that ended at least one entry also logs
 ``RC_ERR_ABORT``. A message that home ``h`` still sends for an entry that
 the abort ended is unexpected (see Completions). In the reload sequence below
-nothing is outstanding at the epoch change, so the abort changes nothing. The
+nothing is outstanding at either epoch change, so the abort changes nothing. The
 register command is for a home that has reported the region failed, since a
 failed home answers nothing more.
 
@@ -429,7 +432,8 @@ To load a new accelerator into the region, software follows these steps:
    counted, and the port-ready bit stays 1 until the core has taken it.
 #. Quiesce the region at each home and wait for the quiesce-done interrupts.
    The homes recall every line the cache owns, and the cache answers from the
-   core while the fabric is idle.
+   core while the fabric is idle. Each home's isolation moves its epoch on,
+   which aborts that home in the cache and zeroes its credits.
 #. Assert ``fab_rst_n``, load the new accelerator, and release the reset.
 #. Write the new windows at each home and enable the region there. Each home's
    new epoch aborts that home in the cache, which then holds nothing of it.
@@ -468,8 +472,8 @@ changes nothing. Reading a write-only register returns 0 without an error.
    * - 0x004
      - ``FAB_STATUS``
      - RO
-     - 0
-     - [0] request ready open at the crossing, [1] held after a fabric reset, [2] fabric side in reset, [14:8] requests in the cache
+     - 0x6
+     - [0] request ready open at the crossing, [1] held after a fabric reset, [2] fabric side in reset, [14:8] requests in the cache; bits 1 and 2 are set after ``rst_n`` as after a fabric reset
    * - 0x008
      - ``MISS_TIMEOUT``
      - RW
@@ -584,10 +588,12 @@ changes nothing. Reading a write-only register returns 0 without an error.
      - ``COUNTER_CLEAR``
      - WO
      - 0
-     - [0] clear every counter
+     - [0] clear every counter; the counters restart from the events of the write's access cycle, and a read whose setup phase is two or more cycles after that access sees them
 
 A request that waits on a miss entry counts once in ``MISSES`` if it allocated
-the entry, and not at all if it joined one. A request that runs again after a
+the entry, and not at all if it joined one. When a recall takes the line before
+the waiting requests run again, the entry stays, and its new read-own (see Order
+on one line) is not counted again. A request that runs again after a
 fill counts in ``HITS`` when it then hits.
 
 Error log
@@ -665,7 +671,7 @@ behavioural homes. Hit figures are at equal clocks.
      - at least 0.33 lines per cycle
    * - The same, both beats of every line
      - at least 0.25 lines per cycle
-   * - ``RSP_ACK`` after the second data beat of a grant
+   * - ``RSP_ACK`` after the second data beat of a grant, no other home's beat or recall answer ahead
      - within 4 home cycles
    * - Recall answered on the home port after it is taken, no other recall queued, fabric running or stopped
      - within 12 home cycles

@@ -14,12 +14,16 @@ Crossing
 
 ``cha_rc_cdc`` moves accelerator requests from ``fab_clk`` to ``clk`` and
 responses back. Each direction is an asynchronous FIFO (``cha_rc_async_fifo``)
-of ``RC_CDC_DEPTH`` entries (16, or 4 at the formal size) with binary and Gray
-pointers. Only the Gray pointers cross, each through ``cha_sync``, and the
-entries are flops written on the writer's clock and read through a multiplexer
-on the reader's clock. Every other signal that crosses is a single level that
-goes through ``cha_sync``. ``cha_sync`` is the only multi-flop synchronizer of
-the block, and ``cha_reset_sync`` is built from it.
+of ``RC_CDC_DEPTH`` entries (16, or 4 at the formal size). Each pointer is one
+Gray register, which crosses through ``cha_sync``. Full and empty compare Gray
+values, and the binary value is derived from the Gray one only where a count is
+needed. The entries are flops written on the writer's clock and read through a
+multiplexer on the reader's clock, addressed by the Gray pointer with its top
+two bits folded into one, which is a permutation of the binary index. The
+request FIFO commits each entry on the fabric edge after the one that wrote it.
+Every other signal that crosses is a single level that goes through
+``cha_sync``. ``cha_sync`` is the only multi-flop synchronizer of the block, and
+``cha_reset_sync`` is built from it.
 
 Responses from the pipeline never wait. ``cha_rc_rsp_buffer`` writes each one
 into a RAM of ``RC_TAGS`` entries (``cha_ram_1r1w``) at the address of its tag
@@ -87,7 +91,7 @@ fabric clock at the home clock and a different phase.
    * - requests accepted and responses delivered in 2,000 fabric cycles, pipeline always ready
      - 2,000 and 2,000
    * - request accepted at the port to taken by the pipeline, alone
-     - 3 home cycles
+     - 4 home cycles
    * - response from the pipeline to valid at the port, alone
      - 5 fabric cycles
    * - end of a fabric reset to the first accepted request, nothing in the core
@@ -157,10 +161,16 @@ view of the fabric reset. The open flag is then still in reset when that view
 is certain to show the reset, so the core never opens the port on a view of
 the fabric taken before the reset.
 
-A fabric reset that asserts on a fabric clock edge that writes a request, or
-pops a response, can leave that entry and the one changing bit of its Gray
-pointer unresolved for a cycle. Either value of the bit is a valid pointer, and
-the entry is one that the hold discards.
+A fabric reset can assert inside the setup and hold window of any fabric
+edge, where the request FIFO's push enable and the response FIFO's pop enable
+change with it. A pointer register that such an edge loads is left at its old
+or its new value, because only one Gray bit changes, and both are valid
+pointers. The entry written on that edge can settle to a mix of two requests,
+so it is never committed. Its commit flag is reset by the port reset, which
+asserts at once, and the next request of the new fabric writes over it. The
+entry committed on that edge was written a cycle earlier and is whole. The core
+either takes it before it sees the reset, and drops its response, or discards
+it during the hold.
 
 With the fabric clock stopped the core keeps running. It completes the
 requests it holds and keeps their responses in the buffer, which has an entry
@@ -179,7 +189,9 @@ Checks
 
 ``cha_rc_cdc_checker`` is bound to ``cha_rc_cdc``. It asserts that every Gray
 pointer moves by at most one bit on each edge of its clock, that neither FIFO
-overflows or underflows, that the buffer writes the response FIFO only when
+overflows or underflows, that a request commits on the fabric edge after its
+write, that an entry written on the last fabric edge before a port reset never
+reaches the pipeline, that the buffer writes the response FIFO only when
 there is room, and that the tag queue never fills. At the port it asserts that
 nothing is accepted or delivered while either reset is active, and that a
 response waiting for ready is held stable. Toward the pipeline it asserts the
@@ -190,11 +202,12 @@ has exactly one request of its tag in the core.
 The unit testbench ``cha_rc_cdc_tb`` runs random traffic against a model of the
 pipeline and the accelerator with backpressure on both sides, and checks
 every request at the pipeline against the one sent and every response against
-its request. It passed the cases below at the product size with seeds 1 to 6,
-and with seed 1 in Verilator as well as in the simulator.
+its request. It passed the cases below at the product size with seeds 1 to 6
+in the simulator. It has not been run in Verilator with the present crossing.
 At the formal size its rate check and the set-up checks of the reset cases
 fail, because four tags cannot carry one request a cycle or fill the response
-buffer, and no assertion fails.
+buffer and the placed cases need a pointer that reaches 23, and no assertion
+fails.
 
 .. list-table:: Crossing testbench
    :header-rows: 1
@@ -214,6 +227,8 @@ buffer, and no assertion fails.
      - accepted once the port opens
    * - port disabled in traffic
      - nothing accepted, status reads idle
+   * - fabric reset on the edge that moves a pointer from 23 to 24, with the register values it can leave placed by the testbench: the request FIFO's write pointer at 23 or 24, the response FIFO's read pointer at 23 or 24 with one old response waiting
+     - exactly one request of the new accelerator taken, the request written on the reset's edge never taken, one response delivered
 
 Pipeline
 --------

@@ -211,6 +211,10 @@ Features
      - all 8 credits in use; credit pulse while a refill runs; epoch values 0 to 3 and back to 1
      - listed
    * -
+     - ``case_quiesce_held_credit``
+     - an idle region holds its 8 credits across a quiesce and queues a read-own after the isolation; the isolation moves the epoch on and zeroes ``CREDIT_COUNT``, nothing is sent or dropped while isolated, and after the next enable, two epochs on, the read-own is answered exactly once
+     - listed
+   * -
      - ``credit_overrun_active``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``
      - a region sends four requests beyond its credits while active, while quiescing with the walk running (after spending its eight held credits), and after a re-enable in mid-traffic that follows a quiesce with three credits spent; the host and the other regions run traffic throughout. Each request without a credit is dropped and never answered, and the error log holds exactly one ``ERR_NO_CREDIT`` record for it with the region's port, the request's address and its ``txn_id``. ``DROP_CREDIT`` and ``CREDIT_COUNT`` read back the model's counts at quiet points (8 when idle and active, 0 after the quiescing region spent its credits, 5 while isolated with three spent, 8 again after the re-enable), every other request completes against the reference model, the drain completes and no line stays owned
      - listed
@@ -225,6 +229,10 @@ Features
    * - Ordering on one line
      - ``conflicted_no_lookup``, ``hot_lines``, ``case_two_ports_one_line``
      - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line
+     - listed
+   * -
+     - ``shared_txn_id``
+     - region 0 sends a read-own and then a write-partial of another line with one ``txn_id``, twice, so the data request leaves while the read-own waits for memory, and the host sends a read-shared and an evict with one ``txn_id``; the testbench gives the answers their own IDs back after the port
      - listed
    * -
      - ``case_five_ports_one_line``
@@ -298,6 +306,10 @@ Features
      - ``unexpected_messages``
      - acknowledge to an idle tracker; second snoop answer; beat for a slot that asked none; repeated beat number
      - listed
+   * -
+     - ``case_recall_duplicate_beat``
+     - a recall answer sends beat 0 twice, the copy with another word 0, before beat 1; the host's grant and memory carry the first beat 0, and the copy is dropped, logged once as ``ERR_UNEXP_DATA`` from the region's port and counted in ``DROP_UNEXPECTED``
+     - listed
    * - Recall answered before the region took it
      - ``early_recall_answer``
      - an answer to a recall that still waits at the region's port is dropped, counted and logged with the recall's tracker and line, and the recall completes on the answer that follows
@@ -326,6 +338,14 @@ Features
      - ``case_quiesce_full_fifo``, ``case_walk_join``
      - quiesce with a full region FIFO; second region joining a walk mid-pass; walk limit 1 and 16
      - listed
+   * -
+     - ``quiesce_request_at_isolation``
+     - idle regions 1 and 3 hold their 8 credits through a quiesce and present a read-own with the old epoch in the first cycle in which ``region_epoch_o`` shows the epoch of the isolation. The request must be dropped, counted in ``DROP_ISOLATED``, logged as ``ERR_ISOLATED`` and never answered, with the quiesce-done bit set, ``STATE`` isolated with the new epoch and ``CREDIT_COUNT`` 0. The two idle quiesces must take the same number of cycles. Region 2 then spends a held credit in the cycle before that point, when an idle isolation would be decided. That read-own must be taken and answered exactly once, the isolation must come later, and the line must be recalled first. Every region is then enabled again and served
+     - listed
+   * -
+     - ``quiesce_stuck_request``
+     - a region keeps its request valid high in every cycle through a quiesce, once after spending its 8 held credits (every request dropped as ``ERR_NO_CREDIT``) and once with a stale epoch on every request while it holds 8 credits (every request dropped as ``ERR_STALE_EPOCH``). Each quiesce must end in isolation, with the quiesce-done bit, ``STATE`` isolated with the new epoch and ``CREDIT_COUNT`` 0, within 6,000 cycles of the command. The Interface Specification (Quiesce) gives a bound only at the formal sizes, so this is a fixed limit equal to the drain figure of a region that owns 2,048 lines. The drop counters and the error log must match the model, and the region is then enabled again and served
+     - listed
    * - Failure and scrub
      - ``region_failure``
      - failure during host reads of the region's lines; scrub; lost lines read back poisoned
@@ -341,6 +361,22 @@ Features
    * -
      - ``fail_read_own_at_port``
      - a region fails while the data of its read-own of a host-Modified line and of a clean line waits at its port with ready low; the host reads both back with their data and no poison; expiry measured from the data presentation
+     - listed
+   * -
+     - ``case_fail_partial_datareq_at_port``
+     - a region fails with the data request of its write-partial to a host-Modified line still waiting at its port, while a host read waits behind it; the host's snoop data reaches memory and the host with no poison
+     - listed
+   * -
+     - ``case_fail_read_own_victim``
+     - a region fails with the data of its read-own still waiting at its port, after 18 host reads into the line's set have made the line a filter victim; memory keeps the line unpoisoned and the host reads it clean
+     - listed
+   * -
+     - ``case_fail_writeback_decided``
+     - host reads and region 0's slow recalls hold every tracker while memory holds AR, and region 1 writes back each line of a full set and stops taking messages 20 cycles later; every line whose writeback was decided without its data is written with every poison bit set, never left stale in memory
+     - listed
+   * -
+     - ``case_fail_after_late_ack``
+     - a region takes its read-own data at once and its acknowledge is sent 52 cycles later with ``TIMEOUT`` at 50, so the region still fails after the read-own completed; no ``STATE`` read tells the checkers, and the host's later read of the line returns every poison bit set
      - listed
    * -
      - ``fail_behind_full_alloc_fifo``
@@ -709,7 +745,7 @@ proof of either set that fails is counted as a failure unless its set's
    * - ``quiesce`` (deep)
      - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (ABC ``bmc3``), depth 118, complete for this environment
      - quiesce bound of 80 cycles, invariants, cycles 0 to 115
-     - pass, 3,225 s
+     - pass, 1,901 s on the current RTL
    * - ``quiesce_free`` (deep)
      - prompt neighbours, region 0 alone with up to three requests of its choice and the quiesce by cycle 28, bounded model check (ABC ``bmc3``), depth 114
      - quiesce bound of 80 cycles, invariants, cycles 0 to 111
@@ -855,7 +891,7 @@ Each property also runs as a concurrent assertion in every top-level simulation:
      - every answer fits an open request, and requests left open are reported at the end of the test
    * - Response bound
      - ``a_response_bound`` (``cha_proof_checker``)
-     - a line with open requests gets its next answer within 64 cycles of the home's own work, which counts only cycles in which no requester or memory owes the home a message, no transfer that the home offers is stalled and no request is answered
+     - every request of a live requester is answered by the end of the test; open requests are counted per port and ``txn_id``, and the longest wait of an ID for its next answer is reported but not checked
    * - Quiesce bound and quiesce drained
      - ``a_quiesce_bound``, ``a_quiesce_drained`` (``cha_top_checker``)
      - the drain limit of the interface specification (6,000 cycles for up to 2,048 lines), and no line held at isolation
@@ -864,11 +900,13 @@ Each property also runs as a concurrent assertion in every top-level simulation:
      - the same expressions as in the proofs, at both sizes
 
 The simulation forms differ from the proofs where the testbench differs from the
-proof environment. The testbench neighbours are not prompt, so the response bound
-counts only the home's own cycles. The tests queue many requests on one line and
-many error answers at once, so the bound is measured per answer on a line and
-counts only cycles in which the home answers nothing. In ``make test`` the longest such wait is
-37 cycles at the product size and 29 at the formal size.
+proof environment. The 28-cycle response bound of the ``response`` proof holds
+only there: every neighbour takes every message at once, memory answers without
+delay, each requester sends one request by cycle 8, and no region hangs or is
+quiesced. The testbench neighbours are not prompt, and the interface
+specification states no wait bound that holds for them (a requester that holds
+an acknowledge holds its line), so in simulation the response bound is checked
+only as an answer to every request by the end of the test.
 
 Region cache proofs
 -------------------
@@ -1224,6 +1262,70 @@ sent after the change acknowledged. Each abort that ends an entry must leave one
 ``RC_ERR_ABORT`` record. It failed on the first RTL (a read-own left in the new
 epoch for an entry the abort then ended, and no abort record was made) and
 passes since the abort fix.
+
+Region cache reset races and counters
+-------------------------------------
+
+RTL simulation cannot produce a fabric reset inside the setup and hold window of
+a fabric edge. The crossing's unit testbench therefore places the register
+values that such a reset can leave, by ``force`` and ``release`` on the FIFO's
+pointer registers at the reset edge, and then lets one request of the new
+accelerator through. The register names sit in one task of the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``unit:cha_rc_cdc_tb``, placed reset cases
+     - With 23 requests passed and answered, a fabric reset meets the edge that moves a pointer from 23 to 24: the request FIFO's write pointer is left at 23 or at 24, and the response FIFO's read pointer is left at 23 or at 24 with one old response waiting. The hold must end, exactly one request of the new accelerator must be taken, no request may be taken after the hold began but that one, the request written on the reset's edge must never be taken, and its response must be delivered
+     - listed
+   * - ``rc_counter_joins``
+     - With every home holding its grant 60 cycles: one load of a new line, then two loads of one new line back to back, then a load and two stores of one new line. ``MISSES`` rises by 1 for each line and equals the read-owns the homes see, and ``HITS`` rises by 0, 0 and 2, because the fill completes a load behind the oldest and the stores run again
+     - listed
+
+Region cache miss count
+-----------------------
+
+Every test of the cache's top-level testbench ends by reading ``MISSES`` and
+comparing it with the ``OP_READ_OWN`` requests that the cache sent on all home
+ports since the last reset or ``COUNTER_CLEAR``. In the Region Cache
+Specification (Registers, Messages to and from a home, Order on one line, Abort)
+a request counts when it allocates a miss entry and not when it joins one, and
+every entry sends one read-own unless an abort ends it first. An entry whose line
+a recall takes before its waiting requests run again sends one more read-own,
+which is not counted. The testbench takes a read-own as such a repeat when it
+comes from the entry (``txn_id``) of its line's last read-own, no other line has
+used that entry since, and a request of the line accepted before the line's last
+fill is still without a response when the new grant or error answer is taken,
+and it compares ``MISSES`` with the read-owns less the repeats. Error answers
+and timeouts change neither count. Three events widen the comparison to a range:
+
+* An abort, by a new epoch or by ``HOME_CMD``, may end entries that have not
+  sent their read-own. The upper limit grows by the number of lines of that home
+  with a request in the cache at the abort, counting requests without a
+  response and those that a fabric reset left in the core.
+* ``COUNTER_CLEAR`` may fall between an allocation and its read-own. The lower
+  limit falls by the number of lines with a request in the cache at the clear.
+* A fabric reset leaves requests in the core whose responses never reach the
+  testbench. The lower limit falls by one for each read-own of such a line that
+  would be a repeat but for those requests.
+
+Both limits saturate at 0xFFFF_FFFF, which no test reaches. Every other test is
+checked exactly, and the test prints the read-owns, the repeats and which of the
+two checks it ran. The
+specification does not say in which cycle an allocation is counted, so a test
+that reads ``MISSES`` in mid-run does so only once every allocation it expects
+has sent its read-own and no other can follow.
+
+``rc_miss_joins`` makes two lines of one set miss at home 0 while the home holds
+both read-owns in its request FIFO. Six more requests of other tags join the two
+entries, four on the first line and two on the second, with two loads of the
+first line back to back and partial and full stores among them.
+``MISSES`` must read 2 with the grants held, after the fills and after one more
+load of each line, which hits. The test is in ``dv/tests/rc_tests.list``.
 
 Coverage
 --------
@@ -1636,8 +1738,8 @@ been run to a result.
    * - RC28
      - ``cha_rc_cdc``
      - data
-     - killed
-     - ``unit:cha_rc_cdc_tb``
+     - retired, line gone
+     - ``unit:cha_rc_cdc_tb`` (killed it while its line stood)
    * - RC29
      - ``cha_rc_pipe``
      - data
@@ -1653,6 +1755,11 @@ been run to a result.
      - control
      - killed
      - ``rc_random_r100``
+   * - RC32
+     - ``cha_rc_miss``
+     - data
+     - killed
+     - ``rc_abort_during_errors`` (survives its drawn test ``rc_random_r100``)
 
 Three region cache tests were written for these faults. ``rc_errlog_lost_count``
 sends 33,600 and then 65,600 unexpected responses from the homes and reads the
@@ -1667,3 +1774,14 @@ reads ``ERRLOG_STATUS`` before the homes are enabled again, when no record may
 have entered the log. ``rc_reset_traffic`` caught ``RC13`` on an earlier
 pipeline and no longer does, because the traffic before its resets changed, so
 ``RC13`` has a row for each.
+
+``RC32`` was drawn in place of ``RC28``, whose line is gone, and has a test of
+its own. ``rc_abort_during_errors`` fails a home with 32 requests waiting on
+eight of its misses, then aborts it by ``HOME_CMD`` and, one or two cycles
+later, by a new epoch. The second abort therefore meets the entries that the
+first one ended before their error responses have left. The test checks one
+error response for each request, ``ABORT_BUSY`` and the abort interrupt, and
+then that stores to every home still complete. With the fault, the second abort
+gives back the writeback reservations a second time and the writeback table's
+bound assertions fail. No miss can reserve again, so the stores never complete.
+``MUTANT_SET=rc bash dv/mutants/run.sh DIR RC32`` counts the fault killed.
