@@ -25,20 +25,16 @@
   endtask
 
   // Switch the checks that assume region 0 keeps to its own credits, for a test that breaks
-  // the rule on purpose. The response bound is among them because it counts every region
-  // request with the current epoch as taken, so a dropped one would stay unanswered until the
-  // region leaves the active and quiescing states.
+  // the rule on purpose
   function automatic void region_rule_checks(bit on);
     if (on) begin
       $asserton(0, u_dut.u_cha_top_checker.g_region[0].a_env_credit);
       $asserton(0, u_dut.u_cha_top_checker.g_region[0].a_credit_limit);
       $asserton(0, u_dut.u_ingress.u_cha_ingress_checker.g_region[0].a_credit_bound);
-      $asserton(0, u_dut.u_cha_proof_checker.a_response_bound);
     end else begin
       $assertoff(0, u_dut.u_cha_top_checker.g_region[0].a_env_credit);
       $assertoff(0, u_dut.u_cha_top_checker.g_region[0].a_credit_limit);
       $assertoff(0, u_dut.u_ingress.u_cha_ingress_checker.g_region[0].a_credit_bound);
-      $assertoff(0, u_dut.u_cha_proof_checker.a_response_bound);
     end
     note($sformatf("checks of region 0's own credit count %s", on ? "on" : "off"));
   endfunction
