@@ -375,6 +375,14 @@ Features
      - host reads and region 0's slow recalls hold every tracker while memory holds AR, and region 1 writes back each line of a full set and stops taking messages 20 cycles later; every line whose writeback was decided without its data is written with every poison bit set, never left stale in memory
      - listed
    * -
+     - ``case_fail_writeback_decided_small``
+     - formal size: region 0 holds its response ready low behind five evict completions, which fill its response register and queue, and its writeback of a dirty line waits in the ingress FIFO behind three host reads held at AR. The writeback is decided about 20 cycles before the expiry with its data request still in the tracker. Memory must hold the line with every poison bit set and the host must read it poisoned
+     - listed
+   * -
+     - ``case_fail_writeback_decided_expiry_small``
+     - formal size: as above with one held evict completion, so the response queue has room, and the writeback decided one cycle before the expiry, before its data request has left the tracker; the same checks
+     - listed
+   * -
      - ``case_fail_after_late_ack``
      - a region takes its read-own data at once and its acknowledge is sent 52 cycles later with ``TIMEOUT`` at 50, so the region still fails after the read-own completed; no ``STATE`` read tells the checkers, and the host's later read of the line returns every poison bit set
      - listed
