@@ -215,6 +215,10 @@ Features
      - an idle region holds its 8 credits across a quiesce and queues a read-own after the isolation; the isolation moves the epoch on and zeroes ``CREDIT_COUNT``, nothing is sent or dropped while isolated, and after the next enable, two epochs on, the read-own is answered exactly once
      - listed
    * -
+     - ``case_fail_reenable_epoch_wrap``
+     - a region fails holding credits in epoch 1, is enabled (epoch 2), quiesced (epoch 3) and enabled again (epoch 0); after each enable messages of every older epoch are dropped as stale on all three channels, all 8 new credits are spent at once with no credit drop, and ``CREDIT_COUNT`` is 0 while failed or isolated
+     - listed
+   * -
      - ``credit_overrun_active``, ``credit_overrun_quiesce``, ``credit_overrun_reenable``
      - a region sends four requests beyond its credits while active, while quiescing with the walk running (after spending its eight held credits), and after a re-enable in mid-traffic that follows a quiesce with three credits spent; the host and the other regions run traffic throughout. Each request without a credit is dropped and never answered, and the error log holds exactly one ``ERR_NO_CREDIT`` record for it with the region's port, the request's address and its ``txn_id``. ``DROP_CREDIT`` and ``CREDIT_COUNT`` read back the model's counts at quiet points (8 when idle and active, 0 after the quiescing region spent its credits, 5 while isolated with three spent, 8 again after the re-enable), every other request completes against the reference model, the drain completes and no line stays owned
      - listed
@@ -310,6 +314,10 @@ Features
      - ``case_recall_duplicate_beat``
      - a recall answer sends beat 0 twice, the copy with another word 0, before beat 1; the host's grant and memory carry the first beat 0, and the copy is dropped, logged once as ``ERR_UNEXP_DATA`` from the region's port and counted in ``DROP_UNEXPECTED``
      - listed
+   * -
+     - ``case_duplicate_beat_own_write_partial``, ``case_duplicate_beat_walk_recall``, ``case_duplicate_beat_victim_recall``
+     - the same copy of beat 0 in the recall answer of a write-partial to the writer's own line, whose write data the same tracker then takes from the same port, in the answer to a quiesce walk's recall and in the answer to a filter victim's recall; one drop is counted each time and the line keeps the first beat 0
+     - listed
    * - Recall answered before the region took it
      - ``early_recall_answer``
      - an answer to a recall that still waits at the region's port is dropped, counted and logged with the recall's tracker and line, and the recall completes on the answer that follows
@@ -377,6 +385,46 @@ Features
    * -
      - ``case_fail_after_late_ack``
      - a region takes its read-own data at once and its acknowledge is sent 52 cycles later with ``TIMEOUT`` at 50, so the region still fails after the read-own completed; no ``STATE`` read tells the checkers, and the host's later read of the line returns every poison bit set
+     - listed
+   * -
+     - ``case_fail_read_own_behind_completion``
+     - a region holds its response ready low with an evict completion queued, so the data of its read-own of a host-Modified line waits inside the home behind it; the held completion fails the region, and both lines read back with no poison while a new owner works after the scrub
+     - listed
+   * -
+     - ``case_fail_read_own_victim_after_failure``
+     - a region's read-own waits on a held host snoop when the region fails on another read-own's data, and 18 host reads then make the line a filter victim; the read-own's ownership clear reaches the victim only after the host answers, and memory ends with the host's data unpoisoned
+     - listed
+   * -
+     - ``case_fail_requests_snoop_outstanding``
+     - a region fails while two write-partials and a read-own of it wait on a held host snoop and on slow recalls of another region; the snoops and recalls finish and the three lines reach memory unpoisoned
+     - listed
+   * -
+     - ``case_fail_write_partial_own_recall``
+     - a region write-partials a line it owns dirty and holds the recall of it; the region owned the line at the failure, so memory holds it with every poison bit set
+     - listed
+   * -
+     - ``case_fail_partial_data_held_snoop``
+     - a region takes the data request of its write-partial to a host-Modified line and never sends the data; the line is written with every poison bit set although the host's snoop data was collected
+     - listed
+   * -
+     - ``case_fail_stale_writeback_queued``
+     - a region's writeback crosses the recall of a host read and turns stale, and its completion held at the port fails the region; the line keeps the recall data unpoisoned
+     - listed
+   * -
+     - ``case_fail_read_own_on_lost_line``
+     - region 0 fails owning a dirty line, and region 1 read-owns it before the scrub and fails before taking a beat; memory holds the lost line with every poison bit set
+     - listed
+   * -
+     - ``case_fail_partial_on_lost_line``, ``case_fail_partial_on_lost_line_queued``
+     - region 0 fails owning a dirty line, and region 1 write-partials it before the scrub and fails before taking the data request, which waits at its port or, behind six held completions, inside the home; memory must hold the lost line with every poison bit set
+     - listed (known issue)
+   * -
+     - ``case_quiesce_read_own_fail_no_data``
+     - a quiescing region spends a held credit on a read-own after the walk has started, takes none of its data and fails; the line handed to the walk keeps its memory data, and the line whose walk recall was held is lost
+     - listed
+   * -
+     - ``case_quiesce_read_own_fail_after_data``
+     - as above, but the region takes and acknowledges the read-own's data and holds the hand-off recall; both lines are lost
      - listed
    * -
      - ``fail_behind_full_alloc_fifo``
