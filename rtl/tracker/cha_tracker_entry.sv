@@ -75,7 +75,7 @@ module cha_tracker_entry
   logic           data_answer;
   logic           unused_decision_fields;
 
-  assign unused_decision_fields = ^{decision_rec_i.trk, decision_rec_i.poison};
+  assign unused_decision_fields = ^decision_rec_i.trk;
 
   assign decision_active = decision_rec_i.snoop_host || decision_rec_i.recall ||
                            decision_rec_i.read_mem || decision_rec_i.data_request ||
@@ -216,6 +216,11 @@ module cha_tracker_entry
         entry_d.grant = decision_rec_i.grant;
         entry_d.write_pend = decision_rec_i.write_mem;
         entry_d.ack_wait = decision_rec_i.wait_ack;
+        // A line lost with a failed owner must reach memory poisoned even if the
+        // requester fails too, so its slot counts as dirty from the decision on
+        if (decision_rec_i.poison) begin
+          entry_d.dirty = 1'b1;
+        end
       end
     end
 
