@@ -1,6 +1,10 @@
 // Fabric crossing unit testbench
 
-module cha_rc_cdc_tb;
+module cha_rc_cdc_tb #(
+    // Run only the cases that place a rewritten entry, under the name of their own testbench
+    parameter bit ENTRY_CASES = 1'b0,
+    parameter string NAME = "cha_rc_cdc_tb"
+);
   import cha_pkg::*;
   import cha_rc_pkg::*;
   import cha_unit_pkg::*;
@@ -129,6 +133,7 @@ module cha_rc_cdc_tb;
   // Offer no request past this count of accepted requests, 0 for no limit
   longint unsigned acc_stop_at = 0;
   cha_rc_acc_req_t last_accepted_req;
+  cha_rc_acc_req_t previous_accepted_req;
   // The request written on the edge that a placed fabric reset meets
   cha_rc_acc_req_t racing_req;
   bit racing_req_set = 1'b0;
@@ -209,6 +214,7 @@ module cha_rc_cdc_tb;
       end
       acc_busy[acc_req.tag] = 1'b1;
       acc_expected[acc_req.tag] = acc_req;
+      previous_accepted_req = last_accepted_req;
       last_accepted_req = acc_req;
       acc_outstanding++;
       sent_q.push_back('{req: acc_req, generation: generation});
@@ -263,6 +269,8 @@ module cha_rc_cdc_tb;
     if (sent_q.size() == 0) begin
       check(1'b0, $sformatf("request with tag %0d reached the pipeline but was never sent", req.tag
             ));
+      // Answer it as an old request, so that the hold can still end
+      pending_q.push_back('{req: req, generation: generation - 1, due: cycle});
       return;
     end
     check(sent_q[0].req == req, $sformatf(
@@ -666,6 +674,89 @@ module cha_rc_cdc_tb;
           ));
   endtask
 
+  // Entry registers a fabric reset can leave when it meets the edge that commits entry 23
+  // The commit flag clears with the reset and moves the write slot back onto the committing
+  // entry, so that entry's registers can take the racing request, in full or in part, while the
+  // write pointer register still moves to 24.
+  cha_rc_acc_req_t [RC_CDC_DEPTH-1:0] placed_storage;
+
+  function automatic cha_rc_acc_req_t mix_requests(cha_rc_acc_req_t even_bits,
+                                                   cha_rc_acc_req_t odd_bits);
+    logic [$bits(cha_rc_acc_req_t)-1:0] mixed;
+    for (int index = 0; index < $bits(cha_rc_acc_req_t); index++) begin
+      mixed[index] = (index % 2) ? odd_bits[index] : even_bits[index];
+    end
+    return cha_rc_acc_req_t'(mixed);
+  endfunction
+
+  task automatic place_entry(cha_rc_acc_req_t committed, cha_rc_acc_req_t value, string name);
+    int found;
+    found = -1;
+    placed_storage = dut.u_req_fifo.storage_q;
+    for (int entry = 0; entry < RC_CDC_DEPTH; entry++)
+      if (placed_storage[entry] == committed) found = entry;
+    check(found >= 0, $sformatf("%s: the committed request is in no FIFO entry", name));
+    if (found < 0) return;
+    placed_storage[found] = value;
+    force dut.u_req_fifo.storage_q = placed_storage;
+    force dut.u_req_fifo.wr_gray_q = gray_of(24);
+    #1;
+    release dut.u_req_fifo.storage_q;
+    release dut.u_req_fifo.wr_gray_q;
+  endtask
+
+  // A fabric reset on the edge that commits the request at 23 and writes the next at 24, placed
+  // as the pointer at 24 with entry 23 holding the racing request or a bitwise mix of the two.
+  // The committed entry reaches the pipeline before the hold, so the case runs only if the
+  // pipeline takes exactly one old request and then the new accelerator's.
+  task automatic placed_entry_race(bit mixed, string name);
+    cha_rc_acc_req_t committed;
+    longint unsigned takes_before;
+    longint unsigned new_before;
+    int unsigned waited;
+    $display("cdc: %s", name);
+    pointers_to(23, name);
+    pipe_ready_pct = 100;
+    pipe_delay_max = 0;
+    push_and_stop(2);
+    committed = previous_accepted_req;
+    racing_req = last_accepted_req;
+    racing_req_set = 1'b1;
+    check(dut.u_req_fifo.g_commit.held_q && (dut.u_req_fifo.wr_gray_q == gray_of(24)), $sformatf(
+          "%s: the edge before the reset did not commit 23 and write 24", name));
+    takes_before = pipe_takes;
+    new_before = new_takes;
+
+    fab_rst_n = 1'b0;
+    place_entry(committed, mixed ? mix_requests(committed, racing_req) : racing_req, name);
+    fab_cycles(4);
+    @(negedge fab_clk) fab_rst_n = 1'b1;
+    acc_ready_pct = 100;
+
+    wait_first_accept = 1'b1;
+    waited = 0;
+    while (wait_first_accept && (waited < 5000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!wait_first_accept, $sformatf("%s: the port stays closed after the reset", name));
+    drain(name);
+    home_cycles(100);
+    racing_req_set = 1'b0;
+    $display("cdc: %s: %0d requests taken after the reset, %0d of the new accelerator", name,
+             pipe_takes - takes_before, new_takes - new_before);
+    check(pipe_takes - takes_before == 2, $sformatf(
+          "%s: %0d requests taken after the reset, expected the committed one and the new one",
+          name,
+          pipe_takes - takes_before
+          ));
+    check(new_takes - new_before == 1, $sformatf(
+          "%s: %0d requests of the new accelerator taken, expected exactly 1",
+          name,
+          new_takes - new_before
+          ));
+  endtask
+
   initial begin
     rst_n = 1'b0;
     fab_rst_n = 1'b0;
@@ -689,6 +780,17 @@ module cha_rc_cdc_tb;
     regs_cdc_fab_enable = 1'b1;
     while (wait_first_accept) @(posedge clk);
     $display("cdc: first request accepted in fabric cycle %0d", first_accept_cycle);
+
+    // Entry registers placed on a committing edge
+    if (ENTRY_CASES) begin
+      set_ratio(90, "1.0");
+      placed_entry_race(0, "reset on a commit edge, pointer at 24, entry 23 rewritten");
+      placed_entry_race(1, "reset on a commit edge, pointer at 24, entry 23 half rewritten");
+      $display("cdc: %0d requests accepted and %0d responses delivered in all", accepted,
+               delivered);
+      report_verdict(NAME);
+      $finish;
+    end
 
     // Random traffic at every ratio
     set_ratio(360, "0.25");
@@ -771,7 +873,7 @@ module cha_rc_cdc_tb;
 `endif
 
     $display("cdc: %0d requests accepted and %0d responses delivered in all", accepted, delivered);
-    report_verdict("cha_rc_cdc_tb");
+    report_verdict(NAME);
     $finish;
   end
 
