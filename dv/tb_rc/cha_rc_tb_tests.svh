@@ -1093,12 +1093,202 @@
     apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_MISSES, 2, '1, "MISSES after the hits");
   endtask
 
+  // Recall answers and victim requests that left on each home port, and the victim requests
+  // that each port took from the writeback table
+  longint unsigned port_answers[RC_HOMES];
+  longint unsigned port_data_answers[RC_HOMES];
+  longint unsigned port_writebacks[RC_HOMES];
+  longint unsigned port_evicts[RC_HOMES];
+  longint unsigned port_victims_taken[RC_HOMES];
+
+  always @(posedge clk) begin
+    for (int h = 0; h < RC_HOMES; h++) begin
+      if (home_rsp_out_valid[h] && home_rsp_out_ready[h]) begin
+        if (home_rsp_out[h].opcode inside {RSP_SNP_ACK, RSP_SNP_ACK_DATA}) port_answers[h]++;
+        if (home_rsp_out[h].opcode == RSP_SNP_ACK_DATA) port_data_answers[h]++;
+      end
+      if (home_req_valid[h] && (home_req[h].opcode == OP_WRITEBACK)) port_writebacks[h]++;
+      if (home_req_valid[h] && (home_req[h].opcode == OP_EVICT)) port_evicts[h]++;
+      if (u_dut.wb_home_req_valid[h] && u_dut.home_wb_req_ready[h]) port_victims_taken[h]++;
+    end
+  end
+
+  function automatic longint unsigned port_total(longint unsigned counts[RC_HOMES]);
+    longint unsigned total = 0;
+    for (int h = 0; h < RC_HOMES; h++) total += counts[h];
+    return total;
+  endfunction
+
+  task automatic read_counters(output logic [APB_DATA_W-1:0] values[RC_COUNTERS]);
+    for (int i = 0; i < RC_COUNTERS; i++) read_counter(i, values[i]);
+  endtask
+
+  // Compare the rise of one counter with the messages that left on the ports
+  function automatic void expect_rise(string counter, logic [APB_DATA_W-1:0] old_value,
+                                      logic [APB_DATA_W-1:0] new_value, longint unsigned sent,
+                                      string what);
+    note($sformatf("%s up by %0d, %0d %s", counter, new_value - old_value, sent, what));
+    if (longint'(new_value - old_value) != sent)
+      fail($sformatf("%s up by %0d, but %0d %s", counter, new_value - old_value, sent, what));
+  endfunction
+
+  // RECALLS and RECALL_DATA count recalls answered. One recall is answered as usual, and the
+  // answer to a second waits at the port behind a home that takes no responses until a new
+  // epoch withdraws it.
+  task automatic test_recall_abort_counts();
+    cha_line_t lines[$];
+    logic [APB_DATA_W-1:0] counts_before[RC_COUNTERS];
+    logic [APB_DATA_W-1:0] counts_after[RC_COUNTERS];
+    longint unsigned answers_before;
+    longint unsigned data_answers_before;
+    int unsigned home;
+    int unsigned waited;
+    home = 2 % RC_HOMES;
+    start(1.0);
+    add_set_lines(lines, home, 20, 2, 610);
+    warm(lines, 1);
+    settle_homes(2000);
+    read_counters(counts_before);
+    answers_before = port_total(port_answers);
+    data_answers_before = port_total(port_data_answers);
+
+    note("recall of a dirty line, answered");
+    void'(homes[home].recall(lines[0]));
+    settle_homes(2000);
+    if (port_answers[home] - answers_before != 1)
+      fail($sformatf("%0d recall answers left home port %0d, expected 1", port_answers[home]
+                     - answers_before, home));
+
+    note("recall of a dirty line, answer withdrawn by a new epoch");
+    homes[home].in_ready_per_mille = 0;
+    wait_cycles(4);
+    void'(homes[home].recall(lines[1]));
+    waited = 0;
+    while (!(home_rsp_out_valid[home] && (home_rsp_out[home].opcode == RSP_SNP_ACK_DATA))
+           && (waited < 500)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(home_rsp_out_valid[home] && (home_rsp_out[home].opcode == RSP_SNP_ACK_DATA)))
+      fail("the second recall's answer never reached the home port");
+    wait_cycles(10);
+    scoreboard.abort_home(home);
+    @(negedge clk);
+    homes[home].enable();
+    wait_cycles(4);
+    homes[home].in_ready_per_mille = 1000;
+    wait_cycles(REGION_CREDITS + 8);
+    if (port_answers[home] - answers_before != 1)
+      fail($sformatf("%0d recall answers left home port %0d, so none was withdrawn",
+                     port_answers[home] - answers_before, home));
+
+    read_counters(counts_after);
+    expect_rise("RECALLS", counts_before[COUNTER_RECALLS], counts_after[COUNTER_RECALLS],
+                port_total(port_answers) - answers_before, "recall answers left the ports");
+    expect_rise("RECALL_DATA", counts_before[COUNTER_RECALL_DATA],
+                counts_after[COUNTER_RECALL_DATA],
+                port_total(port_data_answers) - data_answers_before,
+                "recall answers with data left the ports");
+
+    // Both lines come back from memory
+    foreach (lines[i]) send(ACC_LOAD, lines[i], i % 2);
+    drain(3000, "lines after the abort");
+  endtask
+
+  // Fill one set of a home, one line past its ways, then hold the credit pulses and let a
+  // newcomer's read-own take the last credit, so its victim request waits at the port. One
+  // pulse lets the port take the request, and the new epoch lands in the next cycle.
+  task automatic withdraw_victim_request(int unsigned home, bit dirty);
+    cha_line_t lines[$];
+    cha_line_t newcomer;
+    longint unsigned taken_before;
+    int unsigned spare_set;
+    int unsigned waited;
+    note($sformatf("home %0d: %s victim request taken by the port in the cycle before an abort",
+                   home, dirty ? "writeback" : "evict"));
+    add_set_lines(lines, home, 30, RC_WAYS + 1, 1200);
+    warm(lines, dirty);
+    settle_homes(2000);
+    wait_cycles(REGION_CREDITS + 8);
+    homes[home].credit_hold = 1;
+
+    // Take every credit but one with misses in other sets
+    spare_set = 31;
+    while ((u_dut.home_regs_credit_count[home] > 1) && (spare_set < 31 + 2 * REGION_CREDITS)) begin
+      send(ACC_LOAD, make_line(home, spare_set, 1300 + spare_set), 0);
+      drain(3000, "misses that take the credits");
+      wait_cycles(4);
+      spare_set++;
+    end
+    if (u_dut.home_regs_credit_count[home] != 1)
+      fail($sformatf("home %0d: %0d credits left, expected 1", home,
+                     u_dut.home_regs_credit_count[home]));
+
+    // The newcomer's fill displaces a victim, whose request waits for a credit
+    newcomer = make_line(home, 30, 1250);
+    taken_before = port_victims_taken[home];
+    send(ACC_LOAD, newcomer, 0);
+    drain(3000, "the fill that displaces a victim");
+    waited = 0;
+    while (!u_dut.wb_home_req_valid[home] && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_dut.wb_home_req_valid[home])
+      fail($sformatf("home %0d: no victim request waits at the port", home));
+    if (u_dut.home_regs_credit_count[home] != 0)
+      fail($sformatf("home %0d: %0d credits with the victim request waiting, expected 0", home,
+                     u_dut.home_regs_credit_count[home]));
+
+    // One credit pulse, the request taken in the cycle after it, and the epoch in the next
+    scoreboard.abort_home(home);
+    @(negedge clk);
+    homes[home].credit_hold = 0;
+    @(negedge clk);
+    homes[home].credit_hold = 1;
+    @(negedge clk);
+    homes[home].enable();
+    wait_cycles(REGION_CREDITS + 8);
+    homes[home].credit_hold = 0;
+    if (port_victims_taken[home] - taken_before != 1)
+      fail($sformatf("home %0d: the port took %0d victim requests after the pulse, expected 1",
+                     home, port_victims_taken[home] - taken_before));
+  endtask
+
+  // WRITEBACKS and EVICTS count requests sent. Each home sends one victim request as usual and
+  // has a second withdrawn by a new epoch.
+  task automatic test_victim_abort_counts();
+    logic [APB_DATA_W-1:0] counts_before[RC_COUNTERS];
+    logic [APB_DATA_W-1:0] counts_after[RC_COUNTERS];
+    longint unsigned writebacks_before;
+    longint unsigned evicts_before;
+    start(1.0);
+    read_counters(counts_before);
+    writebacks_before = port_total(port_writebacks);
+    evicts_before = port_total(port_evicts);
+    withdraw_victim_request(0, 1);
+    withdraw_victim_request(1 % RC_HOMES, 0);
+    if (port_writebacks[0] != 1)
+      fail($sformatf("%0d writebacks left home port 0, expected the one before the abort",
+                     port_writebacks[0]));
+    if (port_evicts[1 % RC_HOMES] != 1)
+      fail($sformatf("%0d evicts left home port %0d, expected the one before the abort",
+                     port_evicts[1 % RC_HOMES], 1 % RC_HOMES));
+    read_counters(counts_after);
+    expect_rise("WRITEBACKS", counts_before[COUNTER_WRITEBACKS], counts_after[COUNTER_WRITEBACKS],
+                port_total(port_writebacks) - writebacks_before, "writebacks left the ports");
+    expect_rise("EVICTS", counts_before[COUNTER_EVICTS], counts_after[COUNTER_EVICTS],
+                port_total(port_evicts) - evicts_before, "evicts left the ports");
+  endtask
+
   task automatic run_test(string name);
     bit found;
     case (name)
       "rc_error_answer_order": test_error_answer_order();
       "rc_error_answer_no_abort": test_error_answer_no_abort();
       "rc_miss_joins": test_miss_joins();
+      "rc_recall_abort_counts": test_recall_abort_counts();
+      "rc_victim_abort_counts": test_victim_abort_counts();
       "rc_random_r025": test_random(0.25, 1500, 0);
       "rc_random_r050": test_random(0.5, 2500, 0);
       "rc_random_r090": test_random(0.9, 3000, 0);
