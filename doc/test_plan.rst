@@ -1269,8 +1269,10 @@ Region cache reset races and counters
 RTL simulation cannot produce a fabric reset inside the setup and hold window of
 a fabric edge. The crossing's unit testbench therefore places the register
 values that such a reset can leave, by ``force`` and ``release`` on the FIFO's
-pointer registers at the reset edge, and then lets one request of the new
-accelerator through. The register names sit in one task of the testbench.
+pointer and entry registers at the reset edge, and then lets one request of the
+new accelerator through. The register names sit in two tasks of the testbench.
+The entry cases run in their own testbench, ``cha_rc_cdc_race_tb``, which is
+the crossing's testbench started with those cases alone.
 
 .. list-table::
    :header-rows: 1
@@ -1282,9 +1284,18 @@ accelerator through. The register names sit in one task of the testbench.
    * - ``unit:cha_rc_cdc_tb``, placed reset cases
      - With 23 requests passed and answered, a fabric reset meets the edge that moves a pointer from 23 to 24: the request FIFO's write pointer is left at 23 or at 24, and the response FIFO's read pointer is left at 23 or at 24 with one old response waiting. The hold must end, exactly one request of the new accelerator must be taken, no request may be taken after the hold began but that one, the request written on the reset's edge must never be taken, and its response must be delivered
      - listed
+   * - ``unit:cha_rc_cdc_race_tb``
+     - With 23 requests passed and answered, a fabric reset meets the edge that commits the request at 23 and writes the next one at 24. The write pointer is left at 24 and entry 23 holds the racing request, and in a second case a mix of the two (the committed request's even bits and the racing request's odd bits). Such a state needs entry 23 to see the write slot fall back onto it, as the commit flag clears, before the pointer register sees the flag fall. The pipeline must take exactly two requests after the reset, the committed one and one of the new accelerator, the racing request must never be taken, and every request taken must be one the accelerator sent
+     - listed (known issue)
    * - ``rc_counter_joins``
      - With every home holding its grant 60 cycles: one load of a new line, then two loads of one new line back to back, then a load and two stores of one new line. ``MISSES`` rises by 1 for each line and equals the read-owns the homes see, and ``HITS`` rises by 0, 0 and 2, because the fill completes a load behind the oldest and the stores run again
      - listed
+   * - ``rc_recall_abort_counts``
+     - Two dirty lines of home 2. A recall of the first is answered as usual. The home then stops taking responses, recalls the second, and moves its epoch on while the answer waits at the port, so the answer is withdrawn. The testbench counts the recall answers and those with data that the home takes on every port, and ``RECALLS`` and ``RECALL_DATA`` must each rise by exactly those counts (1 and 1)
+     - listed (known issue)
+   * - ``rc_victim_abort_counts``
+     - At home 0 with dirty lines and at home 1 with clean ones, one set is filled one line past its ways, so one victim request is sent as usual. The credit pulses then stop, misses in other sets take every credit but one, and the fill of one more line of the set takes the last, so its victim request waits at the port. One credit pulse lets the port take the request, and the epoch moves on in the next cycle, which withdraws it. The test fails unless the port took that request and no credit was left. ``WRITEBACKS`` and ``EVICTS`` must each rise by the writebacks and evicts that left on the ports (1 and 1)
+     - listed (known issue)
 
 Region cache miss count
 -----------------------
