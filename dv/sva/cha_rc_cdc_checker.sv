@@ -37,6 +37,7 @@ module cha_rc_cdc_checker
     input logic                            queue_ready,
     input logic                            req_push_fire,
     input logic                            req_wr_held,
+    input logic                            req_wr_advance,
     input logic            [    PTR_W-1:0] req_wr_gray,
     input logic            [    PTR_W-1:0] req_rd_gray,
     input logic            [    PTR_W-1:0] rsp_wr_gray,
@@ -93,8 +94,14 @@ module cha_rc_cdc_checker
 
   // A request is written and committed on consecutive fabric edges, and never during a port reset
   a_req_commit_follows_write :
-  assert property (@(posedge fab_clk) disable iff (!fab_ptr_rst_n) req_wr_held
+  assert property (@(posedge fab_clk) disable iff (!fab_ptr_rst_n) req_wr_advance
       |-> fab_port_rst_n && $past(
+      req_push_fire
+  ));
+
+  // The write address moves past an entry only on the edge after a push
+  a_req_held_follows_write :
+  assert property (@(posedge fab_clk) disable iff (!fab_ptr_rst_n) req_wr_held |-> $past(
       req_push_fire
   ));
 
@@ -251,6 +258,7 @@ bind cha_rc_cdc cha_rc_cdc_checker u_cha_rc_cdc_checker (
     .queue_ready       (u_rsp_buffer.queue_ready),
     .req_push_fire     (u_req_fifo.push_fire),
     .req_wr_held       (u_req_fifo.wr_held),
+    .req_wr_advance    (u_req_fifo.wr_advance),
     .req_wr_gray       (u_req_fifo.wr_gray_q),
     .req_rd_gray       (u_req_fifo.rd_gray_q),
     .rsp_wr_gray       (u_rsp_fifo.wr_gray_q),

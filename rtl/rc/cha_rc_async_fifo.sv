@@ -97,12 +97,23 @@ module cha_rc_async_fifo #(
 
   // Commit each entry on the write clock edge after the one that wrote it
   // The commit flag clears at once with the write port's reset, so an entry written on an edge
-  // that the reset meets is never committed, whatever its flops settled to.
+  // that the reset meets is never committed, whatever its flops settled to. The write address
+  // follows a copy of the flag under the FIFO's own reset instead, because an address that moved
+  // with the port reset could point a racing push at the entry that the same edge commits.
   if (COMMIT_STAGE) begin : g_commit
+    logic commit_q;
     logic held_q;
 
     always_ff @(posedge wr_clk or negedge wr_port_rst_n) begin
       if (!wr_port_rst_n) begin
+        commit_q <= 1'b0;
+      end else begin
+        commit_q <= push_fire;
+      end
+    end
+
+    always_ff @(posedge wr_clk or negedge wr_rst_n) begin
+      if (!wr_rst_n) begin
         held_q <= 1'b0;
       end else begin
         held_q <= push_fire;
@@ -110,7 +121,7 @@ module cha_rc_async_fifo #(
     end
 
     assign wr_held = held_q;
-    assign wr_advance = held_q;
+    assign wr_advance = commit_q;
   end else begin : g_no_commit
     assign wr_held = 1'b0;
     assign wr_advance = push_fire;

@@ -675,9 +675,9 @@ module cha_rc_cdc_tb #(
   endtask
 
   // Entry registers a fabric reset can leave when it meets the edge that commits entry 23
-  // The commit flag clears with the reset and moves the write slot back onto the committing
-  // entry, so that entry's registers can take the racing request, in full or in part, while the
-  // write pointer register still moves to 24.
+  // The write address follows the held flag, which the port reset leaves alone, so the racing
+  // push lands in entry 24 only, in full or in part, while the pointer moves to 24 and entry 23
+  // keeps the committed request.
   cha_rc_acc_req_t [RC_CDC_DEPTH-1:0] placed_storage;
 
   function automatic cha_rc_acc_req_t mix_requests(cha_rc_acc_req_t even_bits,
@@ -689,13 +689,13 @@ module cha_rc_cdc_tb #(
     return cha_rc_acc_req_t'(mixed);
   endfunction
 
-  task automatic place_entry(cha_rc_acc_req_t committed, cha_rc_acc_req_t value, string name);
+  task automatic place_entry(cha_rc_acc_req_t racing, cha_rc_acc_req_t value, string name);
     int found;
     found = -1;
     placed_storage = dut.u_req_fifo.storage_q;
     for (int entry = 0; entry < RC_CDC_DEPTH; entry++)
-      if (placed_storage[entry] == committed) found = entry;
-    check(found >= 0, $sformatf("%s: the committed request is in no FIFO entry", name));
+      if (placed_storage[entry] == racing) found = entry;
+    check(found >= 0, $sformatf("%s: the racing request is in no FIFO entry", name));
     if (found < 0) return;
     placed_storage[found] = value;
     force dut.u_req_fifo.storage_q = placed_storage;
@@ -706,7 +706,7 @@ module cha_rc_cdc_tb #(
   endtask
 
   // A fabric reset on the edge that commits the request at 23 and writes the next at 24, placed
-  // as the pointer at 24 with entry 23 holding the racing request or a bitwise mix of the two.
+  // as the pointer at 24 with entry 24 holding the racing request or a bitwise mix of the two.
   // The committed entry reaches the pipeline before the hold, so the case runs only if the
   // pipeline takes exactly one old request and then the new accelerator's.
   task automatic placed_entry_race(bit mixed, string name);
@@ -728,7 +728,7 @@ module cha_rc_cdc_tb #(
     new_before = new_takes;
 
     fab_rst_n = 1'b0;
-    place_entry(committed, mixed ? mix_requests(committed, racing_req) : racing_req, name);
+    place_entry(racing_req, mixed ? mix_requests(committed, racing_req) : racing_req, name);
     fab_cycles(4);
     @(negedge fab_clk) fab_rst_n = 1'b1;
     acc_ready_pct = 100;
@@ -784,8 +784,8 @@ module cha_rc_cdc_tb #(
     // Entry registers placed on a committing edge
     if (ENTRY_CASES) begin
       set_ratio(90, "1.0");
-      placed_entry_race(0, "reset on a commit edge, pointer at 24, entry 23 rewritten");
-      placed_entry_race(1, "reset on a commit edge, pointer at 24, entry 23 half rewritten");
+      placed_entry_race(0, "reset on a commit edge, pointer at 24, entry 24 written");
+      placed_entry_race(1, "reset on a commit edge, pointer at 24, entry 24 half written");
       $display("cdc: %0d requests accepted and %0d responses delivered in all", accepted,
                delivered);
       report_verdict(NAME);
