@@ -16,11 +16,14 @@ Crossing
 responses back. Each direction is an asynchronous FIFO (``cha_rc_async_fifo``)
 of ``RC_CDC_DEPTH`` entries (16, or 4 at the formal size). Each pointer is one
 Gray register, which crosses through ``cha_sync``. Full and empty compare Gray
-values, and the binary value is derived from the Gray one only where a count is
-needed. The entries are flops written on the writer's clock and read through a
+values. The binary value is derived from the Gray one for each step and for the
+counts, and is never stored. The entries are flops written on the writer's clock and read through a
 multiplexer on the reader's clock, addressed by the Gray pointer with its top
 two bits folded into one, which is a permutation of the binary index. The
-request FIFO commits each entry on the fabric edge after the one that wrote it.
+request FIFO commits each entry on the fabric edge after the one that wrote it,
+so its write side keeps two flags: a commit flag, which advances the write
+pointer, and a held flag, which points the next write past the entry waiting
+for its commit.
 Every other signal that crosses is a single level that goes through
 ``cha_sync``. ``cha_sync`` is the only multi-flop synchronizer of the block, and
 ``cha_reset_sync`` is built from it.
@@ -102,9 +105,9 @@ Resets
 
 No port accepts a transfer while the logic behind it is in reset. The core
 reset ``rst_n`` resets both sides of the crossing, and the fabric reset
-``fab_rst_n`` resets the port alone. Each domain sees each reset through its
-own ``cha_reset_sync``, which asserts at once and releases on the domain's
-clock.
+``fab_rst_n`` resets the port alone. The integrator synchronizes ``rst_n`` to
+``clk``. Every other reset reaches its domain through a ``cha_reset_sync``,
+which asserts at once and releases on the domain's clock.
 
 .. list-table:: Reset domains of the crossing
    :header-rows: 1
@@ -118,10 +121,10 @@ clock.
      - request FIFO read side, response FIFO write side, response buffer, request count, hold
    * - ``rst_n``
      - ``fab_clk``
-     - request FIFO write side, response FIFO read side
+     - request FIFO write pointer and held flag, response FIFO read side
    * - ``rst_n`` and ``fab_rst_n``
      - ``fab_clk``
-     - port: the alive flag, the open and enable synchronizers, port ready
+     - port: the alive flag, the open and enable synchronizers, port ready, and the request FIFO's commit flag
    * - ``rst_n`` and ``fab_rst_n``
      - ``clk``, three stages
      - the open flag, and through ``cha_sync`` the core's view of a fabric reset
@@ -167,10 +170,14 @@ change with it. A pointer register that such an edge loads is left at its old
 or its new value, because only one Gray bit changes, and both are valid
 pointers. The entry written on that edge can settle to a mix of two requests,
 so it is never committed. Its commit flag is reset by the port reset, which
-asserts at once, and the next request of the new fabric writes over it. The
-entry committed on that edge was written a cycle earlier and is whole. The core
-either takes it before it sees the reset, and drops its response, or discards
-it during the hold.
+asserts at once, and the new fabric's requests write over it before any of
+them is committed. The held flag, which selects the write address, is not reset
+by the port reset, so the address is stable on the racing edge and the push
+writes past the entry that the same edge commits. That entry was written a
+cycle earlier and is whole. The core either takes it before it sees the reset,
+and drops its response, or discards it during the hold. RTL simulation cannot
+produce these races, so the unit testbench places the pointer values they can
+leave.
 
 With the fabric clock stopped the core keeps running. It completes the
 requests it holds and keeps their responses in the buffer, which has an entry
@@ -190,7 +197,7 @@ Checks
 ``cha_rc_cdc_checker`` is bound to ``cha_rc_cdc``. It asserts that every Gray
 pointer moves by at most one bit on each edge of its clock, that neither FIFO
 overflows or underflows, that a request commits on the fabric edge after its
-write, that an entry written on the last fabric edge before a port reset never
+write and never during a port reset, that the held flag follows a push, that an entry written on the last fabric edge before a port reset never
 reaches the pipeline, that the buffer writes the response FIFO only when
 there is room, and that the tag queue never fills. At the port it asserts that
 nothing is accepted or delivered while either reset is active, and that a
@@ -204,10 +211,10 @@ pipeline and the accelerator with backpressure on both sides, and checks
 every request at the pipeline against the one sent and every response against
 its request. It passed the cases below at the product size with seeds 1 to 6
 in the simulator. It has not been run in Verilator with the present crossing.
-At the formal size its rate check and the set-up checks of the reset cases
-fail, because four tags cannot carry one request a cycle or fill the response
-buffer and the placed cases need a pointer that reaches 23, and no assertion
-fails.
+At the formal size its rate check, the set-up checks of the reset cases and
+some result checks of the fabric reset cases fail, because four tags cannot
+carry one request a cycle or fill the response buffer and the placed cases need
+a pointer that reaches 23, and no assertion fails.
 
 .. list-table:: Crossing testbench
    :header-rows: 1

@@ -1341,8 +1341,8 @@ the crossing's testbench started with those cases alone.
      - With 23 requests passed and answered, a fabric reset meets the edge that moves a pointer from 23 to 24: the request FIFO's write pointer is left at 23 or at 24, and the response FIFO's read pointer is left at 23 or at 24 with one old response waiting. The hold must end, exactly one request of the new accelerator must be taken, no request may be taken after the hold began but that one, the request written on the reset's edge must never be taken, and its response must be delivered
      - listed
    * - ``unit:cha_rc_cdc_race_tb``
-     - With 23 requests passed and answered, a fabric reset meets the edge that commits the request at 23 and writes the next one at 24. The write pointer is left at 24 and entry 23 holds the racing request, and in a second case a mix of the two (the committed request's even bits and the racing request's odd bits). Such a state needs entry 23 to see the write slot fall back onto it, as the commit flag clears, before the pointer register sees the flag fall. The pipeline must take exactly two requests after the reset, the committed one and one of the new accelerator, the racing request must never be taken, and every request taken must be one the accelerator sent
-     - listed (known issue)
+     - With 23 requests passed and answered, a fabric reset meets the edge that commits the request at 23 and writes the next one at 24. The write pointer is left at 24 and entry 24 holds the racing request, and in a second case a mix of the two (the committed request's even bits and the racing request's odd bits). The write address follows the held flag, which the port reset leaves alone, so the racing push cannot land in entry 23. The pipeline must take exactly two requests after the reset, the committed one and one of the new accelerator, the racing request must never be taken, and every request taken must be one the accelerator sent
+     - listed
    * - ``rc_counter_joins``
      - With every home holding its grant 60 cycles: one load of a new line, then two loads of one new line back to back, then a load and two stores of one new line. ``MISSES`` rises by 1 for each line and equals the read-owns the homes see, and ``HITS`` rises by 0, 0 and 2, because the fill completes a load behind the oldest and the stores run again
      - listed
