@@ -425,7 +425,7 @@ Features
    * -
      - ``case_fail_partial_on_lost_line``, ``case_fail_partial_on_lost_line_queued``
      - region 0 fails owning a dirty line, and region 1 write-partials it before the scrub and fails before taking the data request, which waits at its port or, behind six held completions, inside the home; memory must hold the lost line with every poison bit set
-     - listed (known issue)
+     - listed
    * -
      - ``case_quiesce_read_own_fail_no_data``
      - a quiescing region spends a held credit on a read-own after the walk has started, takes none of its data and fails; the line handed to the walk keeps its memory data, and the line whose walk recall was held is lost
