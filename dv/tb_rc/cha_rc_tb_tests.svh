@@ -267,6 +267,9 @@
     apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_HITS, lines.size(), '1, "HITS");
     apb.expect_read(RC_REG_FAB_STATUS, STATUS_PORT_READY, '1, "FAB_STATUS when idle");
     recall_everything(4000);
+    // Wait for the count of the last answer, which a read sees from the second cycle after the
+    // home took it
+    repeat (2) @(posedge clk);
     apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_RECALLS, lines.size(), '1, "RECALLS");
     apb.expect_read(RC_REG_COUNTER + 4 * COUNTER_RECALL_DATA, 0, '1, "RECALL_DATA");
     apb.transfer(1, RC_REG_COUNTER_CLEAR, 32'h1, 4'b0010, rdata, slverr);

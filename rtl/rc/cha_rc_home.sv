@@ -57,6 +57,8 @@ module cha_rc_home
     input  logic                  [RC_HOMES-1:0]               wb_home_busy_i = '0,
     input  logic                  [RC_HOMES-1:0]               regs_home_abort_i,
     output logic                  [RC_HOMES-1:0]               home_abort_o,
+    output logic                  [RC_HOMES-1:0]               home_wb_answer_sent_o,
+    output logic                  [RC_HOMES-1:0]               home_wb_answer_data_o,
     output logic                  [RC_HOMES-1:0][CREDIT_W-1:0] home_regs_credit_count_o,
     output logic                  [RC_HOMES-1:0]               home_regs_err_valid_o,
     output cha_rc_err_rec_t       [RC_HOMES-1:0]               home_regs_err_rec_o,
@@ -153,6 +155,16 @@ module cha_rc_home
     assign pick_gnt   = recall_valid;
     assign pick_home  = '0;
     assign pick_valid = recall_valid[0];
+  end
+
+  // Report the recall answers that each home takes at its port
+  for (genvar h = 0; h < RC_HOMES; h++) begin : g_answer_sent
+    logic rsp_sent;
+
+    assign rsp_sent = home_rsp_out_valid_o[h] && home_rsp_out_ready_i[h];
+    assign home_wb_answer_sent_o[h] = rsp_sent
+        && (home_rsp_out_o[h].opcode inside {RSP_SNP_ACK, RSP_SNP_ACK_DATA});
+    assign home_wb_answer_data_o[h] = rsp_sent && (home_rsp_out_o[h].opcode == RSP_SNP_ACK_DATA);
   end
 
   assign lock_hold = lock_valid_q && recall_valid[lock_home_q];

@@ -806,8 +806,6 @@ module cha_rc_pipe
   always_comb begin
     pipe_events = '0;
     pipe_events.hit = s1_go && complete_hit_s1;
-    pipe_events.recall = s1_go && is_recall_s1 && !killed_s1;
-    pipe_events.recall_data = s1_go && is_recall_s1 && !killed_s1 && s2_next.answer_data;
   end
 
   // Register the pipeline's record and events; the miss table registers its own

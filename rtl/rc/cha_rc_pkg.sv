@@ -78,7 +78,7 @@ package cha_rc_pkg;
   // One whole line with its poison, beat 0 in the low half
   typedef struct packed {
     logic [BEATS-1:0][POISON_W-1:0] poison;
-    logic [BEATS-1:0][DATA_W-1:0] data;
+    logic [BEATS-1:0][DATA_W-1:0]   data;
   } cha_rc_line_data_t;
 
   // Home to pipeline: one recall a cycle, picked across the homes
@@ -112,7 +112,7 @@ package cha_rc_pkg;
   // Writeback table to home: both beats of a writeback after its data request
   typedef struct packed {
     logic [TXN_ID_W-1:0] trk_id;
-    cha_rc_line_data_t line_data;
+    cha_rc_line_data_t   line_data;
   } cha_rc_wb_data_t;
 
   // Pipeline to writeback table: a fill's victim, into the entry reserved for it
@@ -154,8 +154,8 @@ package cha_rc_pkg;
   typedef struct packed {
     logic hit;
     logic miss;
-    logic recall;
-    logic recall_data;
+    logic [RC_EVENT_W-1:0] recall;
+    logic [RC_EVENT_W-1:0] recall_data;
     logic [RC_EVENT_W-1:0] writebacks;
     logic [RC_EVENT_W-1:0] evicts;
     logic [RC_EVENT_W-1:0] error_answers;

@@ -123,6 +123,8 @@ module cha_rc_top
   logic                  [    RC_HOMES-1:0][RC_LINES_W-1:0] pipe_regs_lines_valid;
   cha_rc_events_t                                           pipe_regs_events;
   cha_rc_events_t                                           wb_regs_events;
+  logic                  [    RC_HOMES-1:0]                 home_wb_answer_sent;
+  logic                  [    RC_HOMES-1:0]                 home_wb_answer_data;
   logic                  [    RC_HOMES-1:0]                 home_regs_err_valid;
   cha_rc_err_rec_t       [    RC_HOMES-1:0]                 home_regs_err_rec;
   logic                  [    RC_HOMES-1:0]                 home_regs_err_lost;
@@ -244,6 +246,8 @@ module cha_rc_top
       .home_tbl_rsp_valid_i      (home_tbl_rsp_valid),
       .home_tbl_rsp_i            (home_tbl_rsp),
       .home_abort_i              (home_abort),
+      .home_wb_answer_sent_i     (home_wb_answer_sent),
+      .home_wb_answer_data_i     (home_wb_answer_data),
       .regs_all_timeout_tick_i   (regs_all_timeout_tick),
       .wb_home_busy_o            (wb_home_busy),
       .wb_regs_err_valid_o       (wb_regs_err_valid),
@@ -300,6 +304,8 @@ module cha_rc_top
       .wb_home_busy_i          (wb_home_busy),
       .regs_home_abort_i       (regs_home_abort),
       .home_abort_o            (home_abort),
+      .home_wb_answer_sent_o   (home_wb_answer_sent),
+      .home_wb_answer_data_o   (home_wb_answer_data),
       .home_regs_credit_count_o(home_regs_credit_count),
       .home_regs_err_valid_o   (home_regs_err_valid),
       .home_regs_err_rec_o     (home_regs_err_rec),

@@ -34,6 +34,8 @@ module cha_rc_wb
     input  logic              [RC_HOMES-1:0] home_tbl_rsp_valid_i,
     input  cha_rsp_t          [RC_HOMES-1:0] home_tbl_rsp_i,
     input  logic              [RC_HOMES-1:0] home_abort_i,
+    input  logic              [RC_HOMES-1:0] home_wb_answer_sent_i,
+    input  logic              [RC_HOMES-1:0] home_wb_answer_data_i,
     // Timeouts, errors and events
     input  logic                             regs_all_timeout_tick_i,
     output logic              [RC_HOMES-1:0] wb_home_busy_o,
@@ -565,12 +567,31 @@ module cha_rc_wb
   assign wb_regs_err_valid_o = err_valid_q;
   assign wb_regs_err_rec_o   = err_rec_q;
 
+  // Note the victim requests that each home port took, which leave on the port a cycle later
+  // An abort in that cycle withdraws the request, so it is counted only once it has left.
+  logic [RC_HOMES-1:0] writeback_taken_q;
+  logic [RC_HOMES-1:0] evict_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_taken_q <= '0;
+      evict_taken_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < RC_HOMES; h++) begin
+        writeback_taken_q[h] <= req_sent[h] && wb_home_req_o[h].writeback;
+        evict_taken_q[h] <= req_sent[h] && !wb_home_req_o[h].writeback;
+      end
+    end
+  end
+
   // Count events
   always_comb begin
     events_d = '0;
     for (int unsigned h = 0; h < RC_HOMES; h++) begin
-      if (req_sent[h] && wb_home_req_o[h].writeback) events_d.writebacks += RC_EVENT_W'(1);
-      if (req_sent[h] && !wb_home_req_o[h].writeback) events_d.evicts += RC_EVENT_W'(1);
+      if (writeback_taken_q[h] && !home_abort_i[h]) events_d.writebacks += RC_EVENT_W'(1);
+      if (evict_taken_q[h] && !home_abort_i[h]) events_d.evicts += RC_EVENT_W'(1);
+      if (home_wb_answer_sent_i[h]) events_d.recall += RC_EVENT_W'(1);
+      if (home_wb_answer_data_i[h]) events_d.recall_data += RC_EVENT_W'(1);
       if (rsp_error_answer[h]) events_d.error_answers += RC_EVENT_W'(1);
       if (timeout_report[h]) events_d.timeouts += RC_EVENT_W'(1);
     end
