@@ -658,8 +658,10 @@ arrived, and it is kept. Each home has one record lane. A record for a
 completion goes first, and at most one completion of a home arrives a cycle.
 Timeouts wait in their entries and leave one a cycle on a cycle without a
 completion record, so no record is lost. The records leave one cycle after
-their event. The events output counts writebacks and evicts sent, error answers
-and timeouts reported in each cycle.
+their event. The events output counts, in each cycle, the writebacks and evicts
+that left a home port (a cycle after the port took them, unless an abort
+withdrew them), the recall answers and answers with data that a home took at
+its port, error answers and timeouts reported.
 
 Home ports
 ----------
@@ -851,7 +853,7 @@ the bytes whose ``PSTRB`` bit is set.
      - valid lines of each home's quarter
    * - ``pipe_regs_events_i``, ``wb_regs_events_i``
      - in
-     - counter events of the pipeline with its miss table, and of the writeback table
+     - counter events of the pipeline with its miss table, and of the writeback table with the home ports' recall answers
    * - ``err_valid_i``, ``err_rec_i``
      - in
      - error records, one lane a source
