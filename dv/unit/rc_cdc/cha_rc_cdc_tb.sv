@@ -604,6 +604,25 @@ module cha_rc_cdc_tb #(
     acc_stop_at = 0;
   endtask
 
+  // End a fabric reset whose register values were placed, and let the new accelerator through
+  // The request offered during the reset must be accepted once the hold ends.
+  task automatic release_placed_reset(string name);
+    int unsigned waited;
+    fab_cycles(4);
+    @(negedge fab_clk) fab_rst_n = 1'b1;
+    acc_ready_pct = 100;
+    wait_first_accept = 1'b1;
+    waited = 0;
+    while (wait_first_accept && (waited < 5000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!wait_first_accept, $sformatf("%s: the port stays closed after the reset", name));
+    drain(name);
+    home_cycles(100);
+    racing_req_set = 1'b0;
+  endtask
+
   // A fabric reset that meets the edge moving a pointer from 23 to 24, placed as the registers
   // it can leave, then one request of the new accelerator
   // With rsp_side clear the reset meets the push of the request written at 23 (at 24 with a
@@ -613,7 +632,6 @@ module cha_rc_cdc_tb #(
     longint unsigned new_before;
     longint unsigned late_before;
     longint unsigned delivered_before;
-    int unsigned waited;
     $display("cdc: %s", name);
     pointers_to(23, name);
     pipe_ready_pct = 100;
@@ -638,21 +656,7 @@ module cha_rc_cdc_tb #(
 
     fab_rst_n = 1'b0;
     place_pointer(rsp_side, 23, take_new);
-    fab_cycles(4);
-    @(negedge fab_clk) fab_rst_n = 1'b1;
-    acc_ready_pct = 100;
-
-    // The request offered during the reset must be accepted once the hold ends
-    wait_first_accept = 1'b1;
-    waited = 0;
-    while (wait_first_accept && (waited < 5000)) begin
-      @(posedge clk);
-      waited++;
-    end
-    check(!wait_first_accept, $sformatf("%s: the port stays closed after the reset", name));
-    drain(name);
-    home_cycles(100);
-    racing_req_set = 1'b0;
+    release_placed_reset(name);
     $display(
         "cdc: %s: %0d requests taken after the reset, %0d of the new accelerator, %0d after the hold began, %0d responses delivered",
         name, pipe_takes - takes_before, new_takes - new_before, late_takes - late_before,
@@ -713,7 +717,6 @@ module cha_rc_cdc_tb #(
     cha_rc_acc_req_t committed;
     longint unsigned takes_before;
     longint unsigned new_before;
-    int unsigned waited;
     $display("cdc: %s", name);
     pointers_to(23, name);
     pipe_ready_pct = 100;
@@ -729,20 +732,7 @@ module cha_rc_cdc_tb #(
 
     fab_rst_n = 1'b0;
     place_entry(racing_req, mixed ? mix_requests(committed, racing_req) : racing_req, name);
-    fab_cycles(4);
-    @(negedge fab_clk) fab_rst_n = 1'b1;
-    acc_ready_pct = 100;
-
-    wait_first_accept = 1'b1;
-    waited = 0;
-    while (wait_first_accept && (waited < 5000)) begin
-      @(posedge clk);
-      waited++;
-    end
-    check(!wait_first_accept, $sformatf("%s: the port stays closed after the reset", name));
-    drain(name);
-    home_cycles(100);
-    racing_req_set = 1'b0;
+    release_placed_reset(name);
     $display("cdc: %s: %0d requests taken after the reset, %0d of the new accelerator", name,
              pipe_takes - takes_before, new_takes - new_before);
     check(pipe_takes - takes_before == 2, $sformatf(
