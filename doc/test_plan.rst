@@ -231,6 +231,10 @@ Features
      - a burst of requests to one line, taken at one per cycle without a lookup each; random traffic on a few hot lines; two ports on one line
      - listed
    * -
+     - ``hot_lines_fast`` (formal size)
+     - the host and both regions at full rate on eight lines, with every answer 4 cycles after its message and a memory with a fixed 2-cycle latency, so that a request waits mostly on the home's own work behind victims and replayed lookups. Every request must be answered with the right data, and memory must equal the shadow after the flush.
+     - listed
+   * -
      - ``shared_txn_id``
      - region 0 sends a read-own and then a write-partial of another line with one ``txn_id``, twice, so the data request leaves while the read-own waits for memory, and the host sends a read-shared and an evict with one ``txn_id``; the testbench gives the answers their own IDs back after the port
      - listed
@@ -249,6 +253,10 @@ Features
    * -
      - ``victim_fifo_wait``, ``case_victim_writeback``, ``case_victim_writeback_small``
      - allocation FIFO with 24 or more entries, shown by every general tracker waiting for a slot while the victim answers are held; victim whose owner is writing it back, in both orders, at the product and the formal size
+     - listed
+   * -
+     - ``case_reads_behind_slow_recalls`` (formal size)
+     - region 0 owns both ways of a set dirty and answers recalls 150 cycles after taking them, far inside ``TIMEOUT``. The host then reads eight new lines of the set back to back against a 2-cycle memory, so every allocation makes a victim and the later reads wait through each recall and the home's work after it. Each read must get the line's data.
      - listed
    * -
      - ``victim_start_queue_full``

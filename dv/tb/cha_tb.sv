@@ -908,6 +908,7 @@ module cha_tb;
       "reset_mid_traffic": test_reset_mid_traffic();
       "errors": test_errors();
       "hot_lines": test_hot_lines();
+      "hot_lines_fast": test_hot_lines_fast();
       "unexpected_messages": test_unexpected_messages();
       "early_recall_answer": test_early_recall_answer();
       "mixed_random_all_regions": test_mixed_random_all_regions();

@@ -177,3 +177,46 @@
       if (region[r].issued < 100)
         fail($sformatf("region %0d issued only %0d requests", r, region[r].issued));
   endtask
+
+  // The host and every region at full rate on eight lines, with every answer 4 cycles after
+  // its message and a 2-cycle memory, so most cycles of a wait are the home's own work
+  task automatic test_hot_lines_fast();
+    localparam int unsigned ANSWER_DELAY = 4;
+    localparam int unsigned MEMORY_LATENCY = 2;
+    start();
+    for (int r = 0; r < NUM_REGIONS; r++) enable_region(r);
+    quiet_knobs();
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      host.delay_min[k] = ANSWER_DELAY;
+      host.delay_max[k] = ANSWER_DELAY;
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        region[r].delay_min[k] = ANSWER_DELAY;
+        region[r].delay_max[k] = ANSWER_DELAY;
+      end
+    end
+    u_memory.read_latency = MEMORY_LATENCY;
+    u_memory.write_latency = MEMORY_LATENCY;
+    host.pool = make_pool(8, 'h600, 64);
+    host.issue_pct = 100;
+    host.random_on = 1;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      region[r].pool = host.pool;
+      region[r].issue_pct = 100;
+      region[r].random_on = 1;
+    end
+    for (int chunk = 0; chunk < 5 && error_count == 0; chunk++) begin
+      tick(1000);
+      note($sformatf(
+           "%0d requests and %0d grants checked, %0d shadow writes",
+           ref_model.requests,
+           ref_model.grants_checked,
+           ref_model.shadow_writes
+           ));
+    end
+    quiet_knobs();
+    flush_and_compare();
+    if (host.issued < 100) fail($sformatf("the host issued only %0d requests", host.issued));
+    for (int r = 0; r < NUM_REGIONS; r++)
+      if (region[r].issued < 100)
+        fail($sformatf("region %0d issued only %0d requests", r, region[r].issued));
+  endtask
