@@ -801,7 +801,7 @@ proof of either set that fails is counted as a failure unless its set's
    * - ``safety_recall`` (deep)
      - prompt neighbours with memory errors and poison free, region 0 reads line 0, the host then reads it, and region 0 reads it again, each request as soon as the line states allow, regions may stop answering (4-cycle timeout), the quiesce and re-enable of region 0 in any cycle; bounded model check (ABC ``bmc3``), depth 48
      - one owner, inclusion, exactly one answer, invariants, cycles 0 to 45
-     - pass, 755 s
+     - pass, 132 s
    * - ``safety_trip`` (deep)
      - the environment of ``safety_recall``, depth 94
      - one owner, inclusion, exactly one answer, invariants, cycles 0 to 91
@@ -809,7 +809,7 @@ proof of either set that fails is counted as a failure unless its set's
    * - ``quiesce`` (deep)
      - prompt neighbours, region 0 reads line 0, may store into it, then sends a write-partial of line 0 and a read-own of line 1, all by cycle 32, and the quiesce in any cycle up to 32; bounded model check (ABC ``bmc3``), depth 118, complete for this environment
      - quiesce bound of 80 cycles, invariants, cycles 0 to 115
-     - pass, 1,901 s on the current RTL
+     - pass, 1,227 s
    * - ``quiesce_free`` (deep)
      - prompt neighbours, region 0 alone with up to three requests of its choice and the quiesce by cycle 28, bounded model check (ABC ``bmc3``), depth 114
      - quiesce bound of 80 cycles, invariants, cycles 0 to 111
@@ -852,7 +852,7 @@ may stop answering, software may quiesce region 0 or enable it again, and memory
 may answer with errors and poison. They check states that ``safety`` never
 reaches: a region that owns a line, the host's request that recalls it, a quiesce
 or failure of the owner while the recall is out, and the owner's answer.
-``reach_recall`` covers the recall in cycle 37 of this environment, within the
+``reach_recall`` covers the recall in cycle 39 of this environment, within the
 depth of both. The host receives the line in cycle 49 and region 0 owns it again
 in cycle 73 (``reach_trip``), so only ``safety_trip`` is deep enough for the
 whole trip. It stopped at its limit after cycle 66, which holds the host's grant
