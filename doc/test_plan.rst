@@ -1100,35 +1100,35 @@ The reach proofs were run with the present environment.
    * - ``rc_safety``
      - free home, enable in any cycle, fabric clock tied, bounded model check (Yices)
      - 36
-     - undecided: cycles 0 to 28 checked without a failure at the 240 s limit; failed in cycle 21 on the earlier RTL (see Findings); in ``known_issues.list``
+     - undecided: cycles 0 to 29 checked without a failure at the 240 s limit; failed in cycle 21 on the earlier RTL (see Findings); in ``known_issues.list``
    * - ``rc_safety_reach`` (deep)
      - environment of ``rc_safety``, cover (Yices)
      - 40
-     - pass: filled in cycle 21, recalled with data in 31, round trip in 35; 777 s
+     - pass: filled in cycle 22, recalled with data in 32, round trip in 37; 439 s
    * - ``rc_safety_started`` (deep)
      - as ``rc_safety``, the home enables in the first cycle and the accelerator starts 4 cycles later, bounded model check (ABC ``bmc3``)
      - 37
-     - undecided: cycles 0 to 30 checked without a failure, stopped by hand after 12 minutes; in ``known_issues.list``
+     - undecided: cycles 0 to 33 checked without a failure at the 1,800 s limit; in ``known_issues.list``
    * - ``rc_safety_started_reach`` (deep)
      - environment of ``rc_safety_started``, cover (Yices)
      - 40
-     - pass: filled in cycle 21, recalled with data in 31, round trip in 36; 408 s
+     - pass: filled in cycle 22, recalled with data in 32, round trip in 37; 629 s
    * - ``rc_recall_bound`` (deep)
      - as ``rc_safety_started``, one recall at a time, the home takes every answer at once, 12-cycle bound, bounded model check (ABC ``bmc3``)
      - 37
-     - undecided: cycles 0 to 31 checked without a failure, stopped by hand after 785 s; in ``known_issues.list``
+     - undecided: cycles 0 to 33 checked without a failure at the 1,800 s limit; in ``known_issues.list``
    * - ``rc_recall_bound_reach`` (deep)
      - environment of ``rc_recall_bound``, cover (Yices)
      - 40
-     - pass: filled in cycle 21, recalled with data in 31, round trip in 36; 368 s
+     - pass: filled in cycle 22, recalled with data in 32, round trip in 37; 164 s
    * - ``rc_core_safety`` (deep)
      - as ``rc_safety_started`` below the crossing, bounded model check (ABC ``bmc3``)
      - 32
-     - undecided: cycles 0 to 22 checked without a failure, stopped by hand after 762 s; in ``known_issues.list``
+     - undecided: cycles 0 to 23 checked without a failure at the 1,800 s limit; in ``known_issues.list``
    * - ``rc_core_safety_reach`` (deep)
      - environment of ``rc_core_safety``, cover (Yices)
      - 36
-     - pass: filled in cycle 16, recalled with data in 26, round trip in 31; 762 s
+     - pass: filled in cycle 16, recalled with data in 26, round trip in 31; 285 s
 
 Findings
 ~~~~~~~~
@@ -1152,7 +1152,7 @@ left, and the entry could be taken again for the same line:
   line 6 with ``txn_id`` 0 in cycle 20, while the home is answering the first,
   and the new entry takes the first read-own's answer.
 
-With the present RTL, ``rc_safety`` checks cycles 0 to 28 without a failure
+With the present RTL, ``rc_safety`` checks cycles 0 to 29 without a failure
 and is still undecided at its 240 s limit, so it stays in
 ``formal/rc/known_issues.list``.
 
