@@ -852,7 +852,7 @@ may stop answering, software may quiesce region 0 or enable it again, and memory
 may answer with errors and poison. They check states that ``safety`` never
 reaches: a region that owns a line, the host's request that recalls it, a quiesce
 or failure of the owner while the recall is out, and the owner's answer.
-``reach_recall`` covers the recall in cycle 39 of this environment, within the
+``reach_recall`` covers the recall in cycle 37 of this environment, within the
 depth of both. The host receives the line in cycle 49 and region 0 owns it again
 in cycle 73 (``reach_trip``), so only ``safety_trip`` is deep enough for the
 whole trip. It stopped at its limit after cycle 66, which holds the host's grant
@@ -918,7 +918,7 @@ environment. A cover point that cannot be reached is a fault of the environment.
      - 25, 49 and 73
    * - ``reach_failure``
      - prompt neighbours and a 4-cycle timeout: region 1 owns line 0 and stops answering once the host's read of the line is in, fails, and the host receives the line poisoned
-     - 55
+     - 64
    * - ``reach_recall`` (deep)
      - environment of ``safety_recall`` and ``safety_trip``: region 0 takes a recall of line 0 while it owns the line and the host waits for it
      - 37
