@@ -1356,10 +1356,10 @@ the crossing's testbench started with those cases alone.
      - listed
    * - ``rc_recall_abort_counts``
      - Two dirty lines of home 2. A recall of the first is answered as usual. The home then stops taking responses, recalls the second, and moves its epoch on while the answer waits at the port, so the answer is withdrawn. The testbench counts the recall answers and those with data that the home takes on every port, and ``RECALLS`` and ``RECALL_DATA`` must each rise by exactly those counts (1 and 1)
-     - listed (known issue)
+     - listed
    * - ``rc_victim_abort_counts``
      - At home 0 with dirty lines and at home 1 with clean ones, one set is filled one line past its ways, so one victim request is sent as usual. The credit pulses then stop, misses in other sets take every credit but one, and the fill of one more line of the set takes the last, so its victim request waits at the port. One credit pulse lets the port take the request, and the epoch moves on in the next cycle, which withdraws it. The test fails unless the port took that request and no credit was left. ``WRITEBACKS`` and ``EVICTS`` must each rise by the writebacks and evicts that left on the ports (1 and 1)
-     - listed (known issue)
+     - listed
 
 Region cache miss count
 -----------------------
