@@ -1457,8 +1457,9 @@ first and leaves the other's drain running.
 At the formal sizes with two line addresses, every ready high, every requester
 answering in the cycle after it takes a message and memory in the cycle after
 each request, ``irq_o`` must rise within 80 cycles of the access phase of the
-``CMD`` quiesce write, with the quiesce-done interrupt enabled. This applies to an idle region and to a region that has a request in flight on each of
-its credits at the command and owns a line that must be recalled. The proof
+``CMD`` quiesce write, with the quiesce-done interrupt enabled. This applies to
+an idle region and to a region that owns one of the two lines and has a
+write-partial of it and a read-own of the other in flight at the command. The proof
 ``quiesce`` of ``make formal-deep`` is written for this bound, and the test plan
 (Formal properties) gives its status.
 

@@ -306,7 +306,8 @@ before the recall's answer, and the home serves it after the recall.
      - cannot happen, since the home sends no recall of a line before the acknowledge of its grant; the recall is logged as ``RC_ERR_UNEXP_RECALL`` and answered ``RSP_SNP_ACK``
 
 A recall is answered on the home port within 12 cycles of the cycle it is
-taken, when no other recall is queued, whether ``fab_clk`` runs or not. A
+taken, when no other recall of any home is queued and the home takes responses
+at once, whether ``fab_clk`` runs or not. A
 recall's progress never depends on a free miss or writeback entry.
 
 Completions
@@ -673,7 +674,7 @@ behavioural homes. Hit figures are at equal clocks.
      - at least 0.25 lines per cycle
    * - ``RSP_ACK`` after the second data beat of a grant, no other home's beat or recall answer ahead
      - within 4 home cycles
-   * - Recall answered on the home port after it is taken, no other recall queued, fabric running or stopped
+   * - Recall answered on the home port after it is taken, when no other recall of any home is queued and the home takes responses at once, fabric running or stopped
      - within 12 home cycles
    * - Dirty recalls of one home answered back to back
      - at least 0.45 lines per cycle
