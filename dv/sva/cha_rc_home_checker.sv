@@ -109,12 +109,13 @@ module cha_rc_home_checker
   ) && (epoch_i == epoch_q) && (dat_out_o.beat == 1'b0) |-> (dat_out_o.epoch == epoch_i));
 
   // Beats of a line back to back
+  // An abort ends the pair, because it withdraws beat 1 even when beat 0 leaves in its cycle.
   logic dat_sent;
   assign dat_sent = dat_out_valid_o && dat_out_ready_i;
 
   a_beat_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dat_sent && (dat_out_o.beat == 1'b0) |=>
+    dat_sent && (dat_out_o.beat == 1'b0) && !abort_o |=>
       dat_out_valid_o && (dat_out_o.beat == 1'b1)
       && (dat_out_o.trk_id == $past(
       dat_out_o.trk_id
@@ -124,6 +125,8 @@ module cha_rc_home_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      beat1_expected_q <= 1'b0;
+    end else if (abort_o) begin
       beat1_expected_q <= 1'b0;
     end else if (dat_sent) begin
       beat1_expected_q <= (dat_out_o.beat == 1'b0);
@@ -183,9 +186,10 @@ module cha_rc_home_checker
   assert property (@(posedge clk) disable iff (!rst_n) recall_take_i |-> recall_valid_o);
 
   // Inbound data drains into the miss table
+  // An abort empties the FIFO, because its beats belong to the entries the abort ends.
   a_miss_dat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    miss_dat_valid_o && !miss_dat_ready_i |=> miss_dat_valid_o && $stable(
+    miss_dat_valid_o && !miss_dat_ready_i && !abort_o |=> miss_dat_valid_o && $stable(
       miss_dat_o
   ));
 
