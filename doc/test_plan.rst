@@ -1360,6 +1360,15 @@ the crossing's testbench started with those cases alone.
    * - ``rc_victim_abort_counts``
      - At home 0 with dirty lines and at home 1 with clean ones, one set is filled one line past its ways, so one victim request is sent as usual. The credit pulses then stop, misses in other sets take every credit but one, and the fill of one more line of the set takes the last, so its victim request waits at the port. One credit pulse lets the port take the request, and the epoch moves on in the next cycle, which withdraws it. The test fails unless the port took that request and no credit was left. ``WRITEBACKS`` and ``EVICTS`` must each rise by the writebacks and evicts that left on the ports (1 and 1)
      - listed
+   * - ``rc_beat_order_abort``
+     - Home 1 recalls a dirty line, takes beat 0 of its data and then holds its data ready low for 300 cycles with beat 1 presented. ``HOME_CMD`` aborts the home, beat 1 must be withdrawn and ``LINES_VALID`` of the home must read 0. The home is enabled with a new epoch, a store makes a second line dirty, and its recall must be answered with both beats and the stored data, which the home port checker sees as a new pair starting with beat 0. The first line then reads as memory holds it, because its store was lost with the abort
+     - listed
+   * - ``rc_beat_pair_abort``
+     - Home 1 recalls a dirty line with its data ready held low, so beat 0 waits at the port. The ready rises in the cycle after the ``HOME_CMD`` access, in which the port aborts the home, so beat 0 is taken in the abort cycle and beat 1 must not be presented in the next cycle. The test fails unless beat 0 was taken in exactly that cycle. The home is enabled with a new epoch, and the recall of a second dirty line must be answered with both beats and the stored data
+     - listed (known issue)
+   * - ``rc_abort_waiting_grant_beat``
+     - Homes 0 and 1 each hold three grants and release them in the same cycle, so their beats take turns into the miss table, and ``HOME_CMD`` aborts home 1 0 to 5 cycles into the beats. At least one abort must fall in a cycle in which a beat of home 1 waits for the miss table, whose FIFO the abort empties. Every load must get its response, home 0's with the reference data, at least one of home 1's must end with an error response at every offset, and home 1's lines must read as memory holds them after it is enabled again
+     - listed
 
 Region cache miss count
 -----------------------

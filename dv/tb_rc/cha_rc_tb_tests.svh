@@ -1284,6 +1284,221 @@
                 port_total(port_evicts) - evicts_before, "evicts left the ports");
   endtask
 
+  // Wait at falling edges until a home port presents a data beat, or with taken set until the
+  // home takes one
+  task automatic wait_dat_out(int unsigned home, bit beat, bit taken, int unsigned limit,
+                              output bit seen);
+    seen = 0;
+    for (int unsigned i = 0; i < limit && !seen; i++) begin
+      @(negedge clk);
+      seen = home_dat_out_valid[home] && (home_dat_out[home].beat == beat)
+          && (home_dat_out_ready[home] || !taken);
+    end
+  endtask
+
+  // Store to a line of the home, wait for its fill, then recall it and expect its data
+  task automatic recall_dirty_line(int unsigned home, cha_line_t line, string when);
+    longint unsigned data_answers_before;
+    send(ACC_STORE, line, 1);
+    drain(3000, $sformatf("store to line 0x%0h %s", line, when));
+    settle_homes(2000);
+    data_answers_before = homes[home].recall_data_answers;
+    void'(homes[home].recall(line));
+    settle_homes(2000);
+    if (homes[home].recall_data_answers - data_answers_before != 1)
+      fail($sformatf("home %0d: %0d recalls answered with data %s, expected 1", home,
+                     homes[home].recall_data_answers - data_answers_before, when));
+  endtask
+
+  // A home takes beat 0 of a recall's data and then holds its data ready low, with beat 1
+  // presented, until software aborts the home by HOME_CMD. The home is enabled again with a new
+  // epoch and recalls a second dirty line, whose beats must leave as a new pair with the stored
+  // data. The first line's store is lost with the abort.
+  task automatic test_beat_order_abort();
+    cha_line_t lines[$];
+    int unsigned home;
+    bit seen;
+    home = 1 % RC_HOMES;
+    start(1.0);
+    add_set_lines(lines, home, 24, 2, 1500);
+    send(ACC_STORE, lines[0], 0);
+    drain(3000, "store to the first line");
+    settle_homes(2000);
+
+    // Recall the first line and hold data ready low from the cycle after beat 0 is taken
+    void'(homes[home].recall(lines[0]));
+    wait_dat_out(home, 0, 1, 200, seen);
+    if (!seen) fail($sformatf("home %0d: beat 0 of the recall data is never taken", home));
+    homes[home].dat_out_hold = 1;
+    note($sformatf("home %0d takes beat 0 of line 0x%0h and holds its data ready low", home,
+                   lines[0]));
+    wait_cycles(300);
+    @(negedge clk);
+    if (!(home_dat_out_valid[home] && (home_dat_out[home].beat == 1)))
+      fail($sformatf("home %0d: beat 1 is not presented while the home holds its ready low", home));
+
+    // Abort by register, which withdraws beat 1
+    scoreboard.abort_home(home);
+    apb.write(RC_REG_HOME_CMD, 32'h1 << home);
+    wait_cycles(4);
+    if (home_dat_out_valid[home])
+      fail($sformatf("home %0d: data still presented 4 cycles after HOME_CMD", home));
+    apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * home), 0, '1,
+                    "lines of the aborted home");
+    homes[home].dat_out_hold = 0;
+
+    // Enable the home with a new epoch, then recall a second dirty line
+    homes[home].enable();
+    wait_cycles(REGION_CREDITS + 4);
+    recall_dirty_line(home, lines[1], "after the abort");
+
+    // The first line reads as memory holds it, the second as stored
+    send(ACC_LOAD, lines[0], 0);
+    send(ACC_LOAD, lines[1], 1);
+    drain(3000, "lines read after the abort");
+  endtask
+
+  // The port's abort falls in exactly the cycle in which the home takes beat 0 of a recall's
+  // data. The home holds beat 0 with its ready low and raises the ready in the cycle after the
+  // HOME_CMD access, in which the port aborts, so beat 1 is withdrawn before it is presented.
+  task automatic test_beat_pair_abort();
+    cha_line_t lines[$];
+    int unsigned home;
+    bit seen;
+    bit taken_at_abort;
+    bit withdrawn;
+    home = 1 % RC_HOMES;
+    start(1.0);
+    add_set_lines(lines, home, 26, 2, 1600);
+    send(ACC_STORE, lines[0], 1);
+    drain(3000, "store to the first line");
+    settle_homes(2000);
+
+    // Recall the line with the data ready held low, so beat 0 waits at the port
+    homes[home].dat_out_hold = 1;
+    wait_cycles(2);
+    void'(homes[home].recall(lines[0]));
+    wait_dat_out(home, 0, 0, 200, seen);
+    if (!seen) fail($sformatf("home %0d: beat 0 of the recall data is never presented", home));
+    wait_cycles(8);
+    @(negedge clk);
+    if (!(home_dat_out_valid[home] && (home_dat_out[home].beat == 0) && !home_dat_out_ready[home]))
+      fail($sformatf("home %0d: beat 0 does not wait at the port", home));
+
+    // Abort by register, with the ready raised for the cycle after the access
+    scoreboard.abort_home(home);
+    taken_at_abort = 0;
+    withdrawn = 0;
+    fork
+      apb.write(RC_REG_HOME_CMD, 32'h1 << home);
+      begin
+        do @(negedge clk); while (!(u_apb_if.psel && u_apb_if.penable));
+        homes[home].dat_out_hold = 0;
+        @(negedge clk);
+        taken_at_abort = home_dat_out_valid[home] && home_dat_out_ready[home]
+            && (home_dat_out[home].beat == 0) && u_dut.home_abort[home];
+        @(negedge clk);
+        withdrawn = !home_dat_out_valid[home];
+      end
+    join
+    if (!taken_at_abort)
+      fail($sformatf("home %0d: beat 0 not taken in the cycle of the port's abort", home));
+    if (!withdrawn) fail($sformatf("home %0d: data presented in the cycle after the abort", home));
+    note($sformatf("home %0d took beat 0 of line 0x%0h in the cycle of the abort", home, lines[0]));
+    wait_cycles(20);
+    if (homes[home].recall_data_answers != 0)
+      fail($sformatf("home %0d: the aborted recall was answered with both beats", home));
+
+    // Enable the home with a new epoch, then recall a second dirty line
+    homes[home].enable();
+    wait_cycles(REGION_CREDITS + 4);
+    recall_dirty_line(home, lines[1], "after the abort");
+    send(ACC_LOAD, lines[0], 0);
+    send(ACC_LOAD, lines[1], 1);
+    drain(3000, "lines read after the abort");
+  endtask
+
+  // A HOME_CMD abort falls in a cycle in which a grant beat of the aborted home waits for the
+  // miss table behind another home's beat. The abort empties the port's data FIFO, and the other
+  // home's misses complete. The abort lands 0 to 5 cycles into the beats, and at least one
+  // offset must meet a waiting beat.
+  task automatic test_abort_waiting_grant_beat();
+    cha_line_t lines[$];
+    cha_line_t aborted[$];
+    int unsigned home;
+    int unsigned other;
+    int unsigned reached;
+    bit waiting;
+    longint unsigned errors_before;
+    home = 1 % RC_HOMES;
+    other = 0;
+    start(1.0);
+    if (RC_HOMES < 2) begin
+      fail("a grant beat waits for the miss table only with two homes or more");
+      return;
+    end
+    reached = 0;
+    for (int unsigned offset = 0; offset < 6; offset++) begin
+      // Queue three grants at each home, held
+      lines.delete();
+      add_set_lines(lines, other, 40 + offset, 3, 2000 + 10 * offset);
+      add_set_lines(lines, home, 40 + offset, 3, 2000 + 10 * offset);
+      foreach (lines[i]) if (home_of(lines[i]) == home) aborted.push_back(lines[i]);
+      homes[other].dat_hold = 1;
+      homes[home].dat_hold = 1;
+      foreach (lines[i]) send(ACC_LOAD, lines[i], i % 2);
+      for (int i = 0; i < 1000; i++) begin
+        if (homes[other].dat_q.size() >= 6 && homes[home].dat_q.size() >= 6) break;
+        @(posedge clk);
+      end
+      if (homes[other].dat_q.size() < 6 || homes[home].dat_q.size() < 6)
+        fail($sformatf("offset %0d: %0d and %0d grant beats queued, expected 6 at each home",
+                       offset, homes[other].dat_q.size(), homes[home].dat_q.size()));
+
+      // Release both homes' beats together and abort the home offset cycles later
+      errors_before = scoreboard.error_responses;
+      scoreboard.abort_home(home);
+      @(negedge clk);
+      homes[other].dat_hold = 0;
+      homes[home].dat_hold = 0;
+      repeat (offset) @(negedge clk);
+      waiting = 0;
+      fork
+        apb.write(RC_REG_HOME_CMD, 32'h1 << home);
+        for (int i = 0; i < 10; i++) begin
+          @(negedge clk);
+          if (u_dut.home_abort[home]) begin
+            waiting = u_dut.home_miss_dat_valid[home] && !u_dut.miss_home_dat_ready[home];
+            break;
+          end
+        end
+      join
+      if (waiting) begin
+        reached++;
+        note($sformatf("offset %0d: a beat of the home waits for the miss table in the abort cycle",
+                       offset));
+      end else begin
+        note($sformatf("offset %0d: no beat of the home waits in the abort cycle", offset));
+      end
+      drain(5000, $sformatf("misses around the abort at offset %0d", offset));
+      if (scoreboard.error_responses == errors_before)
+        fail($sformatf("offset %0d: no error response for the misses of the aborted home", offset));
+
+      // The home sends its remaining beats, which the cache drops, and is enabled again
+      for (int i = 0; i < 200 && homes[home].dat_q.size() != 0; i++) @(posedge clk);
+      if (homes[home].dat_q.size() != 0)
+        fail($sformatf("offset %0d: home %0d still holds %0d grant beats after the abort", offset,
+                       home, homes[home].dat_q.size()));
+      homes[home].enable();
+      wait_cycles(REGION_CREDITS + 4);
+    end
+    if (reached == 0) fail("no abort met a grant beat waiting for the miss table");
+
+    // The aborted home's lines come back from memory
+    foreach (aborted[i]) send(ACC_LOAD, aborted[i], i % 2);
+    drain(5000, "lines of the aborted home read again");
+  endtask
+
   task automatic run_test(string name);
     bit found;
     case (name)
@@ -1329,6 +1544,9 @@
       "rc_abort_cmd_acks_held": test_abort_acks_held(0);
       "rc_abort_epoch_acks_held": test_abort_acks_held(1);
       "rc_abort_during_errors": test_abort_during_errors();
+      "rc_beat_order_abort": test_beat_order_abort();
+      "rc_beat_pair_abort": test_beat_pair_abort();
+      "rc_abort_waiting_grant_beat": test_abort_waiting_grant_beat();
       "rc_reset_errlog": test_reset_errlog();
       "rc_cov_unexpected": test_cov_unexpected();
       "rc_cov_unexpected_wb_rsp": test_cov_unexpected_wb_rsp();
