@@ -1360,6 +1360,9 @@ the crossing's testbench started with those cases alone.
    * - ``rc_victim_abort_counts``
      - At home 0 with dirty lines and at home 1 with clean ones, one set is filled one line past its ways, so one victim request is sent as usual. The credit pulses then stop, misses in other sets take every credit but one, and the fill of one more line of the set takes the last, so its victim request waits at the port. One credit pulse lets the port take the request, and the epoch moves on in the next cycle, which withdraws it. The test fails unless the port took that request and no credit was left. ``WRITEBACKS`` and ``EVICTS`` must each rise by the writebacks and evicts that left on the ports (1 and 1)
      - listed
+   * - ``rc_recall_withdrawn_by_abort``
+     - Home 0 owns a dirty line and presents a recall of it as the other three homes move their epochs on, so the recall waits at the pipeline's input behind their aborts. Home 0 then moves its own epoch on once the recall has waited 1 to 6 cycles, one run for each. The recall must be gone from the pipeline's input in the cycle of its home's abort, the pipeline must never take it and home 0's port must send no answer in the next 40 cycles. ``RECALLS`` must not move, ``LINES_VALID0``, ``ABORT_BUSY`` and ``ERRLOG_STATUS`` must read 0, and loads of both beats then return memory's value, because the store was lost with the line. The pipeline checker's ``a_recall_held`` allows this withdrawal, but this testbench does not compile that checker (``unit:cha_rc_core_tb`` does)
+     - listed
 
 Region cache miss count
 -----------------------

@@ -68,11 +68,14 @@ module cha_rc_pipe_checker
                    |=> cdc_pipe_req_valid_i && $stable(
       cdc_pipe_req_i
   ));
+  // A waiting recall is dropped in the cycle its home aborts
   a_recall_held :
   assert property (home_pipe_recall_valid_i && !pipe_home_recall_ready_o && !home_abort_i[home_pipe_recall_i.home]
-                   |=> home_pipe_recall_valid_i && $stable(
+                   |=> home_abort_i[$past(
+      home_pipe_recall_i.home
+  )] || (home_pipe_recall_valid_i && $stable(
       home_pipe_recall_i
-  ));
+  )));
 
   // One operation a cycle, and none while S1 holds
   a_one_take :

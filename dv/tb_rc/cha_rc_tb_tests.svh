@@ -1339,6 +1339,7 @@
       "rc_cov_abort_miss_record": test_cov_abort_miss_record();
       "rc_cov_join_replay": test_cov_join_replay();
       "rc_cov_wb_reserve_later": test_cov_wb_reserve_later();
+      "rc_recall_withdrawn_by_abort": test_recall_withdrawn_by_abort();
       default: begin
         run_model_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);

@@ -589,3 +589,106 @@
     drain(8000, "written-back lines fetched again");
     recall_everything(8000);
   endtask
+
+  function automatic bit recall_offered(int unsigned home);
+    return u_dut.u_pipe.home_pipe_recall_valid_i
+        && (int'(u_dut.u_pipe.home_pipe_recall_i.home) == home);
+  endfunction
+
+  // A recall of home 0 waits for the pipeline behind the aborts of the other homes, and home 0
+  // aborts after it has waited one to six cycles. The recall is withdrawn in the abort's cycle and
+  // is never answered, the line is lost, and a load then reads memory's value.
+  task automatic test_recall_withdrawn_by_abort();
+    cha_line_t line;
+    logic [APB_DATA_W-1:0] recalls_before;
+    logic [APB_DATA_W-1:0] recalls_after;
+    int unsigned waits;
+    int unsigned withdrawn;
+    if (RC_HOMES < 2) begin
+      fail("the test needs a second home whose abort holds the pipeline");
+      return;
+    end
+    waits = 2 * (RC_HOMES - 1);
+    withdrawn = 0;
+    start(1.0);
+    for (int unsigned wait_count = 1; wait_count <= waits; wait_count++) begin
+      int unsigned waited;
+      int unsigned answers;
+      int unsigned taken;
+      bit offered_at_abort;
+      line = make_line(0, 90 + wait_count, 1300 + wait_count);
+
+      // Own the line dirty at home 0
+      send(ACC_STORE, line, wait_count % 2, 32'h00ff_00ff);
+      drain(2000, "store before the recall");
+      settle_homes(2000);
+      if (!homes[0].owns(line)) fail($sformatf("home 0 does not own line 0x%0h after its store", line));
+      read_counter(COUNTER_RECALLS, recalls_before);
+
+      // Queue the recall at home 0 without presenting it
+      homes[0].out_valid_per_mille = 0;
+      if (!homes[0].recall(line)) fail($sformatf("home 0 cannot recall line 0x%0h", line));
+      wait_cycles(4);
+      if (homes[0].snp_q.size() != 1)
+        fail($sformatf("home 0 holds %0d recalls, expected the one of line 0x%0h", homes[0].snp_q.size(), line));
+
+      // Present it as every other home aborts, so it reaches the pipeline behind their aborts
+      @(negedge clk);
+      for (int h = 1; h < RC_HOMES; h++) begin
+        scoreboard.abort_home(h);
+        homes[h].enable();
+      end
+      homes[0].out_valid_per_mille = 1000;
+      waited = 0;
+      for (int i = 0; i < 20 && waited < wait_count; i++) begin
+        @(negedge clk);
+        if (recall_offered(0) && u_dut.u_pipe.pipe_home_recall_ready_o) break;
+        if (recall_offered(0)) waited++;
+      end
+      if (waited < wait_count) begin
+        fail($sformatf("the recall of line 0x%0h waited %0d cycles for the pipeline, expected %0d",
+                       line, waited, wait_count));
+        continue;
+      end
+
+      // Abort home 0 by its new epoch in the next cycle
+      scoreboard.abort_home(0);
+      homes[0].enable();
+      @(negedge clk);
+      if (!u_dut.u_pipe.home_abort_i[0]) fail("home 0 is not aborted in the cycle after the recall waited");
+      offered_at_abort = recall_offered(0);
+      if (offered_at_abort) fail($sformatf("the recall of line 0x%0h is still offered in its home's abort cycle", line));
+      else withdrawn++;
+      note($sformatf("race: recall of line 0x%0h waited %0d cycles, withdrawn by its home's abort at cycle %0d",
+                     line, waited, cycle));
+
+      // Check that the recall is dropped unanswered
+      answers = 0;
+      taken = 0;
+      for (int i = 0; i < 40; i++) begin
+        if (recall_offered(0) && u_dut.u_pipe.pipe_home_recall_ready_o) taken++;
+        if (home_rsp_out_valid[0] && (home_rsp_out[0].opcode inside {RSP_SNP_ACK, RSP_SNP_ACK_DATA}))
+          answers++;
+        if (home_dat_out_valid[0]) answers++;
+        @(negedge clk);
+      end
+      if (taken != 0) fail($sformatf("the pipeline took the withdrawn recall of line 0x%0h", line));
+      if (answers != 0)
+        fail($sformatf("%0d recall answer cycles on home 0's port after the recall was withdrawn", answers));
+      read_counter(COUNTER_RECALLS, recalls_after);
+      if (recalls_after != recalls_before)
+        fail($sformatf("RECALLS moved from %0d to %0d for a recall dropped by the abort", recalls_before,
+                       recalls_after));
+      apb.expect_read(RC_REG_LINES_VALID, 0, '1, "lines of home 0 after its abort");
+      apb.expect_read(RC_REG_HOME_STATUS, 0, 32'hf, "ABORT_BUSY after aborts that ended nothing");
+      apb.expect_read(RC_REG_ERRLOG_STATUS, 0, '1, "error log after aborts that ended nothing");
+
+      // Load the line again, which reads memory's value because the store was lost with it
+      wait_cycles(REGION_CREDITS + 4);
+      send(ACC_LOAD, line, wait_count % 2);
+      send(ACC_LOAD, line, (wait_count + 1) % 2);
+      drain(2000, "line of home 0 fetched again after the abort");
+    end
+    note($sformatf("%0d of %0d recalls withdrawn by their home's abort", withdrawn, waits));
+    recall_everything(4000);
+  endtask
