@@ -1369,6 +1369,9 @@ the crossing's testbench started with those cases alone.
    * - ``rc_abort_waiting_grant_beat``
      - Homes 0 and 1 each hold three grants and release them in the same cycle, so their beats take turns into the miss table, and ``HOME_CMD`` aborts home 1 0 to 5 cycles into the beats. At least one abort must fall in a cycle in which a beat of home 1 waits for the miss table, whose FIFO the abort empties. Every load must get its response, home 0's with the reference data, at least one of home 1's must end with an error response at every offset, and home 1's lines must read as memory holds them after it is enabled again
      - listed
+   * - ``rc_recall_withdrawn_by_abort``
+     - Home 0 owns a dirty line and presents a recall of it as the other three homes move their epochs on, so the recall waits at the pipeline's input behind their aborts. Home 0 then moves its own epoch on once the recall has waited 1 to 6 cycles, one run for each. The recall must be gone from the pipeline's input in the cycle of its home's abort, the pipeline must never take it and home 0's port must send no answer in the next 40 cycles. ``RECALLS`` must not move, ``LINES_VALID0``, ``ABORT_BUSY`` and ``ERRLOG_STATUS`` must read 0, and loads of both beats then return memory's value, because the store was lost with the line. The pipeline checker's ``a_recall_held`` allows this withdrawal
+     - listed
 
 Region cache miss count
 -----------------------
