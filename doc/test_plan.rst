@@ -1360,6 +1360,12 @@ the crossing's testbench started with those cases alone.
    * - ``rc_victim_abort_counts``
      - At home 0 with dirty lines and at home 1 with clean ones, one set is filled one line past its ways, so one victim request is sent as usual. The credit pulses then stop, misses in other sets take every credit but one, and the fill of one more line of the set takes the last, so its victim request waits at the port. One credit pulse lets the port take the request, and the epoch moves on in the next cycle, which withdraws it. The test fails unless the port took that request and no credit was left. ``WRITEBACKS`` and ``EVICTS`` must each rise by the writebacks and evicts that left on the ports (1 and 1)
      - listed
+   * - ``rc_abort_cmd_beat_taken``
+     - A dirty recall of home 1 is answered while the home takes nothing, so the answer and beat 0 wait at the port. The home takes both in the cycle after the access phase of a ``HOME_CMD`` write, which is the cycle the abort reaches the port. Beat 1 must not be presented then or later, ``LINES_VALID`` of the home must read 0, ``ABORT_BUSY`` must be clear and the abort done bit set. After a new epoch a second dirty recall must leave with both beats, and both lines must read back
+     - listed, known-issue (the home port checker's beat pair assertions expect beat 1 after a beat 0 taken in an abort's cycle)
+   * - ``rc_abort_epoch_taken``
+     - The home takes what the cache presents in the cycle a new epoch appears: the answer to a recall of a clean line, and later beat 1 of a dirty line's recall data, whose answer and beat 0 it took a cycle earlier. Each must carry the old epoch, and nothing may be presented in the next cycle. The testbench drives the new epoch on the port a cycle ahead of the home model's own enable, so that the model still takes the message. Both lines must read back after the aborts
+     - listed
 
 Region cache miss count
 -----------------------

@@ -167,17 +167,35 @@ module cha_rc_top_checker
     else report($sformatf("home %0d: request txn_id 0x%02h names the wrong table", h, home_req_o[h].txn_id));
 
     // Responses and data of the cache: the current epoch, txn_id 0, and stable while waiting
+    // A message presented before a new epoch is withdrawn only in the cycle after the change, so
+    // the home can still take it with the old epoch in the cycle of the change.
+    logic [EPOCH_W-1:0] epoch_sent;
+
+    assign epoch_sent = epoch_changed ? epoch_q : home_epoch_i[h];
+
     a_rsp_out_epoch :
     assert property (@(posedge clk) disable iff (!rst_n) home_rsp_out_valid_o[h] && home_rsp_out_ready_i[h]
-                     |-> home_rsp_out_o[h].epoch == home_epoch_i[h] && home_rsp_out_o[h].txn_id == '0)
-    else report($sformatf("home %0d: response with epoch %0d (current %0d) or txn_id 0x%02h", h,
-                home_rsp_out_o[h].epoch, home_epoch_i[h], home_rsp_out_o[h].txn_id));
+                     |-> home_rsp_out_o[h].epoch == epoch_sent && home_rsp_out_o[h].txn_id == '0)
+    else
+      report($sformatf(
+             "home %0d: response with epoch %0d (expected %0d) or txn_id 0x%02h",
+             h,
+             home_rsp_out_o[h].epoch,
+             epoch_sent,
+             home_rsp_out_o[h].txn_id
+             ));
 
     a_dat_out_epoch :
     assert property (@(posedge clk) disable iff (!rst_n) home_dat_out_valid_o[h] && home_dat_out_ready_i[h]
-                     |-> home_dat_out_o[h].epoch == home_epoch_i[h] && home_dat_out_o[h].txn_id == '0)
-    else report($sformatf("home %0d: data beat with epoch %0d (current %0d) or txn_id 0x%02h", h,
-                home_dat_out_o[h].epoch, home_epoch_i[h], home_dat_out_o[h].txn_id));
+                     |-> home_dat_out_o[h].epoch == epoch_sent && home_dat_out_o[h].txn_id == '0)
+    else
+      report($sformatf(
+             "home %0d: data beat with epoch %0d (expected %0d) or txn_id 0x%02h",
+             h,
+             home_dat_out_o[h].epoch,
+             epoch_sent,
+             home_dat_out_o[h].txn_id
+             ));
 
     a_rsp_out_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -388,9 +406,14 @@ module cha_rc_top_checker
             report($sformatf("home %0d: data beat %0d for tracker %0d, which asked for none", h, dat_out.beat,
                    dat_out.trk_id));
           end
-        end else if (pair_open && !grace && (!home_dat_out_valid_o[h] || dat_out.beat != 1'b1
-                                             || dat_out.trk_id != pair_trk)) begin
-          report($sformatf("home %0d: beat 1 of tracker %0d not presented right after its beat 0", h, pair_trk));
+        end else if (pair_open && (!home_dat_out_valid_o[h] || dat_out.beat != 1'b1
+                                   || dat_out.trk_id != pair_trk)) begin
+          // An abort withdraws beat 1 even when beat 0 left in the abort's own cycle
+          if (!grace)
+            report(
+                $sformatf(
+                "home %0d: beat 1 of tracker %0d not presented right after its beat 0", h, pair_trk
+                ));
           pair_open = 0;
         end
 

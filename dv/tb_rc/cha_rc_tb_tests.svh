@@ -1284,6 +1284,181 @@
                 port_total(port_evicts) - evicts_before, "evicts left the ports");
   endtask
 
+  // A recall's answer and, for a dirty line, its beat 0 presented at a home port
+  function automatic bit answer_presented(int unsigned home, bit dirty);
+    return home_rsp_out_valid[home]
+        && (home_rsp_out[home].opcode == (dirty ? RSP_SNP_ACK_DATA : RSP_SNP_ACK))
+        && (!dirty || (home_dat_out_valid[home] && (home_dat_out[home].beat == 1'b0)));
+  endfunction
+
+  // Recall a line at a home port that takes nothing, and wait at a falling edge until its answer
+  // has been held there for a few cycles
+  task automatic hold_recall_answer(int unsigned home, cha_line_t line, bit dirty);
+    if (!homes[home].recall(line))
+      fail($sformatf("home %0d: recall of line 0x%0h not queued", home, line));
+    for (int i = 0; i < 300 && !answer_presented(home, dirty); i++) @(negedge clk);
+    wait_cycles(4);
+    @(negedge clk);
+    if (!answer_presented(home, dirty))
+      fail($sformatf("home %0d: the answer to the recall of line 0x%0h is not held at the port",
+                     home, line));
+  endtask
+
+  // Drive a home's next epoch on its port a cycle ahead of the model's own enable, with both of
+  // the home's readies high, so the home takes what the cache presents in the cycle the epoch
+  // changes. The model still counts that cycle in its old epoch and takes the message.
+  task automatic new_epoch_taking(int unsigned home);
+    homes[home].vif.epoch = EPOCH_W'(homes[home].epoch + 1'b1);
+    homes[home].vif.rsp_out_ready = 1'b1;
+    homes[home].vif.dat_out_ready = 1'b1;
+    homes[home].enable();
+    #0.1;
+  endtask
+
+  // Check that a home port presents nothing for a number of cycles
+  task automatic expect_port_quiet(int unsigned home, int unsigned cycles, string when);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (home_rsp_out_valid[home] || home_dat_out_valid[home]) begin
+        fail($sformatf("home %0d: %s presented %s", home,
+                       home_dat_out_valid[home] ? "data beat" : "response", when));
+        return;
+      end
+    end
+  endtask
+
+  // A register abort reaches the port while a recall's answer and beat 0 wait there. The home
+  // takes both in that cycle, the cache withdraws beat 1 in the next one, and a later pair on the
+  // port leaves as usual.
+  task automatic test_abort_cmd_beat_taken();
+    cha_line_t lines[$];
+    logic [APB_DATA_W-1:0] status;
+    int unsigned home;
+    longint unsigned data_answers_before;
+    home = 1 % RC_HOMES;
+    start(1.0);
+    add_set_lines(lines, home, 33, 2, 1400);
+    warm(lines, 1);
+    settle_homes(2000);
+
+    note("dirty recall held at the port, then the register abort");
+    homes[home].in_ready_per_mille = 0;
+    wait_cycles(4);
+    hold_recall_answer(home, lines[0], 1);
+    scoreboard.abort_home(home);
+    fork
+      apb.write(RC_REG_HOME_CMD, 32'h1 << home);
+      begin
+        // Open the home's readies for the one cycle after the access phase
+        do @(negedge clk); while (!(u_apb_if.psel && u_apb_if.penable));
+        homes[home].in_ready_per_mille = 1000;
+        @(negedge clk);
+        homes[home].in_ready_per_mille = 0;
+        if (!(u_dut.home_abort[home] && home_dat_out_valid[home] && home_dat_out_ready[home]
+              && (home_dat_out[home].beat == 1'b0) && home_rsp_out_valid[home]
+              && home_rsp_out_ready[home]))
+          fail($sformatf("home %0d: answer and beat 0 not taken in the cycle of the abort", home));
+        @(negedge clk);
+        if (home_dat_out_valid[home])
+          fail($sformatf("home %0d: beat 1 still presented in the cycle after the abort", home));
+      end
+    join
+    expect_port_quiet(home, 20, "after the abort withdrew beat 1");
+    apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * home), 0, '1, "lines after the abort");
+    apb.expect_read(RC_REG_HOME_STATUS, 0, 32'h1 << home, "ABORT_BUSY after the abort");
+    apb.read(RC_REG_IRQ_STATUS, status);
+    if (!(status & (32'h10 << home)))
+      fail($sformatf("IRQ_STATUS 0x%08h: no abort done bit for home %0d", status, home));
+
+    note("home enabled again, a dirty recall answered as usual");
+    homes[home].in_ready_per_mille = 1000;
+    homes[home].enable();
+    wait_cycles(REGION_CREDITS + 8);
+    send(ACC_STORE, lines[1], 1);
+    drain(3000, "store after the abort");
+    settle_homes(2000);
+    data_answers_before = port_data_answers[home];
+    if (!homes[home].recall(lines[1]))
+      fail($sformatf("home %0d: recall of line 0x%0h not queued", home, lines[1]));
+    settle_homes(2000);
+    if (port_data_answers[home] - data_answers_before != 1)
+      fail($sformatf("home %0d: %0d recall answers with data, expected 1", home,
+                     port_data_answers[home] - data_answers_before));
+    foreach (lines[i]) send(ACC_LOAD, lines[i], i % 2);
+    drain(3000, "lines after the abort");
+  endtask
+
+  // A new epoch lands while the cache presents a recall answer, and the home takes it in that
+  // cycle: first a clean line's answer, then beat 1 of a dirty line's data
+  task automatic test_abort_epoch_taken();
+    cha_line_t clean;
+    cha_line_t dirty;
+    logic [EPOCH_W-1:0] old_epoch;
+    logic [TXN_ID_W-1:0] tracker;
+    int unsigned home;
+    longint unsigned answers_before;
+    home = 1 % RC_HOMES;
+    start(1.0);
+    clean = make_line(home, 34, 1500);
+    dirty = make_line(home, 35, 1510);
+    send(ACC_LOAD, clean, 0);
+    drain(3000, "clean fill");
+    settle_homes(2000);
+
+    note("clean recall answered in the cycle the epoch changes");
+    homes[home].in_ready_per_mille = 0;
+    wait_cycles(4);
+    hold_recall_answer(home, clean, 0);
+    answers_before = port_answers[home];
+    old_epoch = home_epoch[home];
+    new_epoch_taking(home);
+    if (!(u_dut.home_abort[home] && home_rsp_out_valid[home]
+          && (home_rsp_out[home].opcode == RSP_SNP_ACK) && (home_rsp_out[home].epoch == old_epoch)))
+      fail($sformatf("home %0d: answer with epoch %0d not presented as the epoch changes", home,
+                     old_epoch));
+    @(negedge clk);
+    if (home_rsp_out_valid[home])
+      fail($sformatf("home %0d: response presented in the cycle after the epoch changed", home));
+    if (port_answers[home] - answers_before != 1)
+      fail($sformatf("home %0d: %0d answers taken as the epoch changed, expected 1", home,
+                     port_answers[home] - answers_before));
+    scoreboard.abort_home(home);
+    homes[home].in_ready_per_mille = 1000;
+    wait_cycles(REGION_CREDITS + 8);
+
+    note("dirty recall whose beat 1 is taken in the cycle the epoch changes");
+    send(ACC_STORE, dirty, 0);
+    drain(3000, "dirty fill");
+    settle_homes(2000);
+    homes[home].in_ready_per_mille = 0;
+    wait_cycles(4);
+    hold_recall_answer(home, dirty, 1);
+    tracker = home_dat_out[home].trk_id;
+    old_epoch = home_epoch[home];
+
+    // Let the home take the answer and beat 0 in the cycle before the new epoch
+    homes[home].vif.rsp_out_ready = 1'b1;
+    homes[home].vif.dat_out_ready = 1'b1;
+    @(negedge clk);
+    new_epoch_taking(home);
+    if (!(u_dut.home_abort[home] && home_dat_out_valid[home] && (home_dat_out[home].beat == 1'b1)
+          && (home_dat_out[home].trk_id == tracker) && (home_dat_out[home].epoch == old_epoch)))
+      fail($sformatf("home %0d: beat 1 with epoch %0d not presented as the epoch changes", home,
+                     old_epoch));
+    @(negedge clk);
+    if (home_rsp_out_valid[home] || home_dat_out_valid[home])
+      fail($sformatf("home %0d: message presented in the cycle after the epoch changed", home));
+
+    // The model took beat 1 and wrote the line to memory, where the cache reads it again
+    scoreboard.abort_home(home);
+    homes[home].in_ready_per_mille = 1000;
+    wait_cycles(REGION_CREDITS + 8);
+    apb.expect_read(RC_REG_LINES_VALID + APB_ADDR_W'(4 * home), 0, '1, "lines after the aborts");
+    send(ACC_LOAD, clean, 1);
+    send(ACC_LOAD, dirty, 0);
+    drain(3000, "lines after the aborts");
+  endtask
+
   task automatic run_test(string name);
     bit found;
     case (name)
@@ -1339,6 +1514,8 @@
       "rc_cov_abort_miss_record": test_cov_abort_miss_record();
       "rc_cov_join_replay": test_cov_join_replay();
       "rc_cov_wb_reserve_later": test_cov_wb_reserve_later();
+      "rc_abort_cmd_beat_taken": test_abort_cmd_beat_taken();
+      "rc_abort_epoch_taken": test_abort_epoch_taken();
       default: begin
         run_model_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
