@@ -1365,12 +1365,18 @@ the crossing's testbench started with those cases alone.
      - listed
    * - ``rc_beat_pair_abort``
      - Home 1 recalls a dirty line with its data ready held low, so beat 0 waits at the port. The ready rises in the cycle after the ``HOME_CMD`` access, in which the port aborts the home, so beat 0 is taken in the abort cycle and beat 1 must not be presented in the next cycle. The test fails unless beat 0 was taken in exactly that cycle. The home is enabled with a new epoch, and the recall of a second dirty line must be answered with both beats and the stored data
-     - listed (known issue)
+     - listed
    * - ``rc_abort_waiting_grant_beat``
      - Homes 0 and 1 each hold three grants and release them in the same cycle, so their beats take turns into the miss table, and ``HOME_CMD`` aborts home 1 0 to 5 cycles into the beats. At least one abort must fall in a cycle in which a beat of home 1 waits for the miss table, whose FIFO the abort empties. Every load must get its response, home 0's with the reference data, at least one of home 1's must end with an error response at every offset, and home 1's lines must read as memory holds them after it is enabled again
      - listed
    * - ``rc_recall_withdrawn_by_abort``
      - Home 0 owns a dirty line and presents a recall of it as the other three homes move their epochs on, so the recall waits at the pipeline's input behind their aborts. Home 0 then moves its own epoch on once the recall has waited 1 to 6 cycles, one run for each. The recall must be gone from the pipeline's input in the cycle of its home's abort, the pipeline must never take it and home 0's port must send no answer in the next 40 cycles. ``RECALLS`` must not move, ``LINES_VALID0``, ``ABORT_BUSY`` and ``ERRLOG_STATUS`` must read 0, and loads of both beats then return memory's value, because the store was lost with the line. The pipeline checker's ``a_recall_held`` allows this withdrawal
+     - listed
+   * - ``rc_abort_cmd_beat_taken``
+     - A dirty recall of home 1 is answered while the home takes nothing, so the answer and beat 0 wait at the port. The home takes both in the cycle after the access phase of a ``HOME_CMD`` write, which is the cycle the abort reaches the port. Beat 1 must not be presented then or later, ``LINES_VALID`` of the home must read 0, ``ABORT_BUSY`` must be clear and the abort done bit set. After a new epoch a second dirty recall must leave with both beats, and both lines must read back
+     - listed
+   * - ``rc_abort_epoch_taken``
+     - The home takes what the cache presents in the cycle a new epoch appears: the answer to a recall of a clean line, and later beat 1 of a dirty line's recall data, whose answer and beat 0 it took a cycle earlier. Each must carry the old epoch, and nothing may be presented in the next cycle. The testbench drives the new epoch on the port a cycle ahead of the home model's own enable, so that the model still takes the message. Both lines must read back after the aborts
      - listed
 
 Region cache miss count
