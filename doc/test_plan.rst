@@ -1668,11 +1668,10 @@ Use ``MUTANT_SET=rc bash dv/mutants/run.sh DIR [ID...]`` to run the table, and
 ``MUTANT_UNITS`` to keep the rows of some units only. A unit's share runs in
 ``make mutants`` once its own tests pass, and ``RC_MUTANT_UNITS`` in the
 ``Makefile`` names those units. Every unit testbench of
-``dv/tests/rc_units.list`` and every test of ``dv/tests/rc_tests.list`` passes
-except ``rc_abort_epoch_acks_held``, whose fault lies in the home port's
-response register. The shares of ``cha_rc_cdc``, ``cha_rc_pipe``,
-``cha_rc_arrays``, ``cha_rc_miss``, ``cha_rc_wb`` and ``cha_rc_regs`` therefore
-run in ``make mutants``, and the share of ``cha_rc_home`` waits for that test.
+``dv/tests/rc_units.list`` and every test of ``dv/tests/rc_tests.list`` passes,
+so the shares of ``cha_rc_cdc``, ``cha_rc_pipe``, ``cha_rc_arrays``,
+``cha_rc_miss``, ``cha_rc_wb``, ``cha_rc_home`` and ``cha_rc_regs`` run in
+``make mutants``.
 
 ``RC03`` selected the RAM macro in ``cha_ram_1rw`` and did not build, so it was
 moved to ``dv/mutants/rc_retired.tsv`` and ``RC31`` was drawn in its place. The
@@ -1860,8 +1859,7 @@ lost count of ``ERRLOG_STATUS`` past half its range and at its saturation.
 ``rc_abort_cmd_acks_held`` aborts a home by ``HOME_CMD`` while its filled misses
 cannot send their acknowledges, and then checks that misses on every home still
 complete. Its twin ``rc_abort_epoch_acks_held`` aborts the home by a new epoch
-instead. It fails, because an ``RSP_ACK`` that the home has not taken leaves
-after the epoch change with the old epoch, and it is marked known-issue.
+instead.
 ``rc_reset_errlog`` resets the whole cache three times in mid-traffic and
 reads ``ERRLOG_STATUS`` before the homes are enabled again, when no record may
 have entered the log. ``rc_reset_traffic`` caught ``RC13`` on an earlier
