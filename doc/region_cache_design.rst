@@ -700,9 +700,9 @@ the miss table reports its homes with an entry on ``miss_home_busy_o``. An
 entry that already gives error responses is not counted, because the abort does
 not end it.
 
-Messages already in the output registers, including beat 1 of a line whose beat
-0 has been loaded, still leave. They carry the old epoch, and a home with a new
-epoch drops them.
+A message in the output registers can still be taken in the abort's own cycle,
+with the old epoch. In the next cycle the port withdraws whatever is left there,
+including beat 1 of a line whose beat 0 has left.
 
 Requests
 ~~~~~~~~
