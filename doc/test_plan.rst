@@ -1357,6 +1357,12 @@ the crossing's testbench started with those cases alone.
    * - ``rc_recall_abort_counts``
      - Two dirty lines of home 2. A recall of the first is answered as usual. The home then stops taking responses, recalls the second, and moves its epoch on while the answer waits at the port, so the answer is withdrawn. The testbench counts the recall answers and those with data that the home takes on every port, and ``RECALLS`` and ``RECALL_DATA`` must each rise by exactly those counts (1 and 1)
      - listed
+   * - ``rc_recall_bound_other_homes``
+     - Homes 2, 3 and 1 recall five dirty lines together while fills of homes 1 to 3 that displace dirty victims run through the pipeline, and home 0 recalls a dirty line two cycles later. The test fails unless home 0's recall is taken after the five and before the last of their answers, so it is not alone and the recall bound does not apply to it. Every recall must be answered exactly once with its data, no recalled line may stay owned, and the lines must load back with their data
+     - listed
+   * - ``rc_recall_bound_held_response``
+     - Home 0 recalls a dirty line around the second grant beat of one of its read-owns, with the recall placed from 4 cycles before to 4 cycles after the grant's release. From the second grant beat the home holds its response ready low until a response has waited 8 cycles, so in some runs the recall's answer waits behind the held ``RSP_ACK``. Each run must send exactly one ``RSP_ACK`` and one recall answer with its data, and leave the granted line owned and the recalled one not. The test fails unless at least one run presents the answer after the ``RSP_ACK`` is taken
+     - listed
    * - ``rc_victim_abort_counts``
      - At home 0 with dirty lines and at home 1 with clean ones, one set is filled one line past its ways, so one victim request is sent as usual. The credit pulses then stop, misses in other sets take every credit but one, and the fill of one more line of the set takes the last, so its victim request waits at the port. One credit pulse lets the port take the request, and the epoch moves on in the next cycle, which withdraws it. The test fails unless the port took that request and no credit was left. ``WRITEBACKS`` and ``EVICTS`` must each rise by the writebacks and evicts that left on the ports (1 and 1)
      - listed

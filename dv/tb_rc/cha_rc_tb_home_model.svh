@@ -77,6 +77,7 @@ class cha_rc_home_model;
   bit credit_hold;
   bit fifo_hold;
   bit dat_hold;
+  bit rsp_out_hold;
   bit silent;
   // Recall every line this many cycles after its acknowledge; negative turns it off
   int recall_after_ack;
@@ -160,6 +161,7 @@ class cha_rc_home_model;
     credit_hold = 0;
     fifo_hold = 0;
     dat_hold = 0;
+    rsp_out_hold = 0;
     silent = 0;
     recall_after_ack = -1;
     reset();
@@ -823,7 +825,7 @@ class cha_rc_home_model;
     vif.dat_in_valid <= dat_presenting;
     if (dat_presenting) vif.dat_in <= dat_q[0].msg;
     ready_in = rng.chance(in_ready_per_mille);
-    vif.rsp_out_ready <= ready_in;
+    vif.rsp_out_ready <= ready_in && !rsp_out_hold;
     vif.dat_out_ready <= rng.chance(in_ready_per_mille);
   endfunction
 endclass

@@ -848,6 +848,275 @@
     fab_clk_run = 1;
   endtask
 
+  // Five recalls of homes 2, 3 and 1, then one of home 0 taken while their answers are still
+  // going out, so home 0's recall is not alone. Fills of homes 1 to 3 that displace dirty victims
+  // run between the recalls and slow the pipeline.
+  task automatic test_recall_bound_other_homes();
+    localparam int unsigned FILL_SETS = 4;
+    localparam int unsigned FILL_LEAD = 4;
+    int unsigned order[3] = '{2, 3, 1};
+    cha_line_t owned[RC_HOMES][$];
+    cha_line_t all[$];
+    cha_line_t full[$];
+    int unsigned sent_before[RC_HOMES];
+    int unsigned answers_before[RC_HOMES];
+    int unsigned done_before[RC_HOMES];
+    longint unsigned data_before[RC_HOMES];
+    longint unsigned others_first;
+    longint unsigned others_last;
+    longint unsigned others_answered;
+    longint unsigned home_zero_taken;
+    bit queued;
+    if (RC_HOMES != 4) $fatal(1, "test %s is written for the product size", test_name);
+    start(1.0);
+
+    // Own dirty lines in every home and full sets of dirty lines in homes 1 to 3
+    owned[0].push_back(make_line(0, 60, 900));
+    owned[1].push_back(make_line(1, 60, 900));
+    for (int h = 2; h < RC_HOMES; h++) begin
+      owned[h].push_back(make_line(h, 60, 900));
+      owned[h].push_back(make_line(h, 61, 900));
+    end
+    for (int h = 0; h < RC_HOMES; h++) foreach (owned[h][i]) all.push_back(owned[h][i]);
+    for (int h = 1; h < RC_HOMES; h++)
+      for (int k = 0; k < FILL_SETS; k++) add_set_lines(full, h, 80 + k, RC_WAYS, 1000);
+    warm(all, 1);
+    warm(full, 1);
+    settle_homes(3000);
+    for (int h = 0; h < RC_HOMES; h++) begin
+      sent_before[h] = homes[h].recall_sent_cycles.size();
+      answers_before[h] = homes[h].recall_latencies.size();
+      done_before[h] = homes[h].recall_done_cycles.size();
+      data_before[h] = homes[h].recall_data_answers;
+    end
+
+    // Queue one grant per full set in homes 1 to 3
+    for (int h = 1; h < RC_HOMES; h++) homes[h].dat_hold = 1;
+    for (int h = 1; h < RC_HOMES; h++)
+      for (int k = 0; k < FILL_SETS; k++) send(ACC_LOAD, make_line(h, 80 + k, 990), 0);
+    queued = 0;
+    for (int i = 0; i < 3000 && !queued; i++) begin
+      @(negedge clk);
+      queued = 1;
+      for (int h = 1; h < RC_HOMES; h++) if (homes[h].dat_q.size() < BEATS * FILL_SETS) queued = 0;
+    end
+    if (!queued) begin
+      fail("the grants of homes 1 to 3 were not queued");
+      return;
+    end
+
+    // Release the grants, recall the five lines, and home 0's line two cycles later
+    for (int h = 1; h < RC_HOMES; h++) homes[h].dat_hold = 0;
+    repeat (FILL_LEAD) @(negedge clk);
+    foreach (order[i])
+      foreach (owned[order[i]][j])
+        if (!homes[order[i]].recall(owned[order[i]][j]))
+          fail($sformatf("home %0d could not start a recall", order[i]));
+    repeat (2) @(negedge clk);
+    if (!homes[0].recall(owned[0][0])) fail("home 0 could not start a recall");
+    drain(3000, "fills of homes 1 to 3");
+    settle_homes(3000);
+
+    // Check that home 0's recall was taken after the five and before their last answer
+    for (int h = 0; h < RC_HOMES; h++)
+      if (homes[h].recall_sent_cycles.size() - sent_before[h] != owned[h].size()
+          || homes[h].recall_latencies.size() - answers_before[h] != owned[h].size()) begin
+        fail($sformatf(
+             "home %0d: %0d recalls taken and %0d answered, expected %0d",
+             h,
+             homes[h].recall_sent_cycles.size() - sent_before[h],
+             homes[h].recall_latencies.size() - answers_before[h],
+             owned[h].size()
+             ));
+        return;
+      end
+    home_zero_taken = homes[0].recall_sent_cycles[sent_before[0]];
+    others_first = '1;
+    others_last = 0;
+    others_answered = 0;
+    for (int h = 1; h < RC_HOMES; h++) begin
+      for (int i = sent_before[h]; i < homes[h].recall_sent_cycles.size(); i++) begin
+        if (homes[h].recall_sent_cycles[i] < others_first)
+          others_first = homes[h].recall_sent_cycles[i];
+        if (homes[h].recall_sent_cycles[i] > others_last)
+          others_last = homes[h].recall_sent_cycles[i];
+      end
+      for (int i = answers_before[h]; i < homes[h].recall_answer_cycles.size(); i++) begin
+        if (homes[h].recall_answer_cycles[i] > others_answered)
+          others_answered = homes[h].recall_answer_cycles[i];
+      end
+    end
+    note($sformatf(
+         "recalls of homes 2, 3 and 1 taken in cycles %0d to %0d, last answer taken in %0d",
+         others_first,
+         others_last,
+         others_answered
+         ));
+    note($sformatf(
+         "recall of home 0 taken in cycle %0d, answer taken %0d cycles later",
+         home_zero_taken,
+         homes[0].recall_latencies[answers_before[0]]
+         ));
+    if (home_zero_taken <= others_last || home_zero_taken >= others_answered)
+      fail("home 0's recall was not taken while the other homes' recalls were being answered");
+
+    // Check every recall answered once, with its data
+    for (int h = 0; h < RC_HOMES; h++) begin
+      if (homes[h].recall_done_cycles.size() - done_before[h] != owned[h].size()
+          || homes[h].recall_data_answers - data_before[h] != owned[h].size())
+        fail($sformatf(
+             "home %0d: %0d recalls finished, %0d with data, expected %0d with data",
+             h,
+             homes[h].recall_done_cycles.size() - done_before[h],
+             homes[h].recall_data_answers - data_before[h],
+             owned[h].size()
+             ));
+      foreach (owned[h][i]) begin
+        if (homes[h].owns(owned[h][i]))
+          fail($sformatf("home %0d still sees line 0x%0h owned after its recall", h, owned[h][i]));
+      end
+    end
+
+    // Load the recalled lines back
+    foreach (all[i]) send(ACC_LOAD, all[i], i % 2);
+    drain(3000, "lines after their recalls");
+  endtask
+
+  // A recall of home 0 taken around the second grant beat of one of its read-owns, with the
+  // home holding its response ready low for eight cycles once the grant is in. The lead from the
+  // grant's release to the recall is swept, so that in some runs the answer waits behind the
+  // held RSP_ACK.
+  task automatic test_recall_bound_held_response();
+    localparam int unsigned HOLD_CYCLES = 8;
+    localparam int unsigned WATCH_CYCLES = 200;
+    cha_line_t owned[$];
+    cha_line_t fresh;
+    longint unsigned acks_before;
+    longint unsigned data_before;
+    int unsigned answers_before;
+    int recall_at;
+    int release_at;
+    int taken;
+    int second_beat;
+    int ack_shown;
+    int ack_taken;
+    int answer_shown;
+    int answer_taken;
+    int unsigned held;
+    int unsigned stalls;
+    int unsigned reached;
+    start(1.0);
+
+    // Own one dirty line of home 0 for each run
+    for (int run = 0; run < 9; run++) owned.push_back(make_line(0, 70 + run, 950));
+    warm(owned, 1);
+    settle_homes(2000);
+    reached = 0;
+
+    for (int lead = -4; lead <= 4; lead++) begin
+      cha_line_t line;
+      line = owned[lead+4];
+
+      fresh = make_line(0, 100 + lead + 4, 960);
+      acks_before = homes[0].acks;
+      data_before = homes[0].recall_data_answers;
+      answers_before = homes[0].recall_latencies.size();
+
+      // Hold the grant in the home until both beats are queued
+      homes[0].dat_hold = 1;
+      send(ACC_LOAD, fresh, 0);
+      for (int i = 0; i < 2000 && homes[0].dat_q.size() < BEATS; i++) @(negedge clk);
+      if (homes[0].dat_q.size() < BEATS) begin
+        fail($sformatf("lead %0d: grant not queued", lead));
+        return;
+      end
+
+      // Release the grant and recall the line lead cycles apart, and watch home port 0
+      recall_at = (lead < 0) ? 0 : lead;
+      release_at = (lead < 0) ? -lead : 0;
+      taken = -1;
+      second_beat = -1;
+      ack_shown = -1;
+      ack_taken = -1;
+      answer_shown = -1;
+      answer_taken = -1;
+      held = 0;
+      stalls = 0;
+      for (int i = 0; i < WATCH_CYCLES && (ack_taken < 0 || answer_taken < 0); i++) begin
+        @(negedge clk);
+        if (i == release_at) homes[0].dat_hold = 0;
+        if (i == recall_at && !homes[0].recall(line))
+          fail($sformatf("lead %0d: home 0 could not start a recall", lead));
+        if (home_snp_valid[0] && home_snp_ready[0] && home_snp[0].addr == addr_of(line)) taken = i;
+        if (home_dat_in_valid[0] && home_dat_in_ready[0] && home_dat_in[0].beat == 1'b1) begin
+          second_beat = i;
+          homes[0].rsp_out_hold = 1;
+        end
+        if (home_rsp_out_valid[0]) begin
+          if (home_rsp_out[0].opcode == RSP_ACK) begin
+            if (ack_shown < 0) ack_shown = i;
+            if (home_rsp_out_ready[0]) ack_taken = i;
+          end else begin
+            if (answer_shown < 0) answer_shown = i;
+            if (home_rsp_out_ready[0]) answer_taken = i;
+          end
+          if (!home_rsp_out_ready[0]) begin
+            if (taken >= 0 && answer_shown < 0) stalls++;
+            held++;
+            if (held >= HOLD_CYCLES) homes[0].rsp_out_hold = 0;
+          end
+        end
+      end
+      homes[0].rsp_out_hold = 0;
+      if (taken < 0 || second_beat < 0 || ack_taken < 0 || answer_taken < 0) begin
+        fail($sformatf(
+             "lead %0d: recall taken %0d, second beat %0d, RSP_ACK taken %0d, answer taken %0d",
+             lead,
+             taken,
+             second_beat,
+             ack_taken,
+             answer_taken
+             ));
+        return;
+      end
+      note($sformatf(
+           {
+             "lead %0d: recall taken in cycle %0d, second grant beat %0d later, RSP_ACK ",
+             "presented %0d and taken %0d later, answer presented %0d later with %0d ",
+             "cycles of a held response"
+           },
+           lead,
+           homes[0].recall_sent_cycles[$],
+           second_beat - taken,
+           ack_shown - taken,
+           ack_taken - taken,
+           answer_shown - taken,
+           stalls
+           ));
+      if (taken < ack_shown && answer_shown > ack_taken) reached++;
+      drain(3000, "load of the granted line");
+      settle_homes(2000);
+
+      // Check one acknowledge, one answer with its data, and the lines' owners
+      if (homes[0].acks - acks_before != 1)
+        fail($sformatf("lead %0d: %0d RSP_ACKs, expected 1", lead, homes[0].acks - acks_before));
+      if (homes[0].recall_latencies.size() - answers_before != 1
+          || homes[0].recall_data_answers - data_before != 1)
+        fail($sformatf(
+             "lead %0d: %0d recall answers, %0d with data, expected 1 with data",
+             lead,
+             homes[0].recall_latencies.size() - answers_before,
+             homes[0].recall_data_answers - data_before
+             ));
+      if (homes[0].owns(line)) fail($sformatf("lead %0d: the recalled line is still owned", lead));
+      if (!homes[0].owns(fresh)) fail($sformatf("lead %0d: the granted line is not owned", lead));
+    end
+
+    note($sformatf("%0d of 9 runs had the answer wait behind the held RSP_ACK", reached));
+    if (reached == 0) fail("no run had the recall's answer wait behind the held RSP_ACK");
+    recall_everything(5000);
+  endtask
+
   // Dirty recalls of one home back to back, from the first recall taken to the last data beat
   task automatic test_recall_rate();
     cha_line_t owned[$];
@@ -1323,6 +1592,8 @@
       "rc_stream_one_beat": test_stream(1);
       "rc_stream_two_beats": test_stream(2);
       "rc_recall_latency": test_recall_latency();
+      "rc_recall_bound_other_homes": test_recall_bound_other_homes();
+      "rc_recall_bound_held_response": test_recall_bound_held_response();
       "rc_recall_rate": test_recall_rate();
       "rc_pipe_latency": test_pipe_latency();
       "rc_errlog_lost_count": test_errlog_lost_count();
