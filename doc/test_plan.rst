@@ -1042,7 +1042,9 @@ while the answer waits at the home port is legal.
        a time, the answer is on the port within 12 cycles of the cycle the
        recall was taken
      - ``a_recall_bound``: 12 cycles to the first cycle the answer is presented,
-       for a recall taken when no other recall of its home was open
+       for a recall taken when no recall of any home was open and no other home
+       took one in the same cycle, not counting the cycles in which its home
+       holds a presented response
    * - Every accelerator request answered exactly once
      - ``a_response_once``: every response has the tag of a request in the cache
        and its opcode

@@ -4,7 +4,8 @@ module cha_rc_proof_checker
   import cha_pkg::*;
   import cha_rc_pkg::*;
 #(
-    // Cycles from taking a recall to presenting its answer, when no other recall was open
+    // Cycles from taking a recall to presenting its answer, for a recall taken alone and not
+    // counting the cycles in which its home holds a presented response
     parameter int unsigned RECALL_BOUND = 12
 ) (
     input logic clk,
@@ -95,6 +96,12 @@ module cha_rc_proof_checker
       abort_command = apb_pwdata_i[RC_HOMES-1:0];
   end
 
+  // Recalls open and taken, per home
+  // The homes share the pipeline, so a recall counts as alone only when no recall of any home
+  // is open and no other home takes one in the same cycle.
+  logic [RC_HOMES-1:0] recall_open_home;
+  logic [RC_HOMES-1:0] recall_take_home;
+
   for (genvar h = 0; h < RC_HOMES; h++) begin : g_home
     logic [EPOCH_W-1:0] epoch_q;
     logic epoch_changed;
@@ -165,6 +172,7 @@ module cha_rc_proof_checker
     logic dat_out_take;
     logic answer_shown;
     logic answer_take;
+    logic rsp_out_held;
     cha_rsp_t rsp_out;
     cha_dat_t dat_out;
     cha_rsp_t rsp_in;
@@ -182,6 +190,7 @@ module cha_rc_proof_checker
     assign answer_shown = home_rsp_out_valid_o[h]
         && (rsp_out.opcode == RSP_SNP_ACK || rsp_out.opcode == RSP_SNP_ACK_DATA);
     assign answer_take = answer_shown && home_rsp_out_ready_i[h];
+    assign rsp_out_held = home_rsp_out_valid_o[h] && !home_rsp_out_ready_i[h];
 
     // Lookups
     logic answer_match;
@@ -194,7 +203,7 @@ module cha_rc_proof_checker
     int unsigned pipe_slot;
     logic recall_free;
     int unsigned recall_free_slot;
-    logic recall_none_open;
+    logic recall_alone_now;
     logic held_hit;
     logic held_free;
     int unsigned held_free_slot;
@@ -212,7 +221,6 @@ module cha_rc_proof_checker
       pipe_slot = 0;
       recall_free = 1'b0;
       recall_free_slot = 0;
-      recall_none_open = recall_open_q == '0;
       recall_late = 1'b0;
       for (int r = 0; r < RECALL_SLOTS; r++) begin
         if (recall_open_q[r] && !recall_answered_q[r] && recall_trk_q[r] == rsp_out.trk_id) begin
@@ -266,6 +274,11 @@ module cha_rc_proof_checker
 
       beat_ok = !dat_out_take || beat_match || leave_beat_match;
     end
+
+    assign recall_open_home[h] = recall_open_q != '0;
+    assign recall_take_home[h] = snp_take;
+    assign recall_alone_now = recall_open_home == '0
+        && (recall_take_home & ~(RC_HOMES'(1) << h)) == '0;
 
     // Bookkeeping, cleared by an abort
     always_ff @(posedge clk or negedge rst_n) begin
@@ -328,18 +341,19 @@ module cha_rc_proof_checker
           end
         end
 
-        // Recalls taken
+        // Recalls taken; the age stops while the home holds a response that the answer must follow
         for (int r = 0; r < RECALL_SLOTS; r++) begin
-          if (recall_open_q[r] && recall_age_q[r] != '1) recall_age_q[r] <= recall_age_q[r] + 1'b1;
+          if (recall_open_q[r] && recall_age_q[r] != '1 && !rsp_out_held)
+            recall_age_q[r] <= recall_age_q[r] + 1'b1;
         end
         if (snp_take && recall_free) begin
           recall_open_q[recall_free_slot] <= 1'b1;
-          recall_alone_q[recall_free_slot] <= recall_none_open;
+          recall_alone_q[recall_free_slot] <= recall_alone_now;
           recall_presented_q[recall_free_slot] <= 1'b0;
           recall_served_q[recall_free_slot] <= 1'b0;
           recall_trk_q[recall_free_slot] <= home_snp_i[h].trk_id;
           recall_line_q[recall_free_slot] <= rc_addr_line(home_snp_i[h].addr);
-          recall_age_q[recall_free_slot] <= AGE_W'(1);
+          recall_age_q[recall_free_slot] <= AGE_W'(!rsp_out_held);
         end
 
         // The pipeline's answer ends the hold
@@ -377,7 +391,7 @@ module cha_rc_proof_checker
       end
     end
 
-    // Every recall answered once, with its data, within the bound when it was alone
+    // Every recall answered once, with its data, within the bound when it was taken alone
     a_recall_once :
     assert property (@(posedge clk) disable iff (!rst_n || abort_recent)
                      answer_take |-> answer_match
