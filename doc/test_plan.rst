@@ -1359,20 +1359,35 @@ the crossing's testbench started with those cases alone.
    * - ``rc_recall_abort_counts``
      - Two dirty lines of home 2. A recall of the first is answered as usual. The home then stops taking responses, recalls the second, and moves its epoch on while the answer waits at the port, so the answer is withdrawn. The testbench counts the recall answers and those with data that the home takes on every port, and ``RECALLS`` and ``RECALL_DATA`` must each rise by exactly those counts (1 and 1)
      - listed
-   * - ``rc_recall_bound_other_homes``
-     - Homes 2, 3 and 1 recall five dirty lines together while fills of homes 1 to 3 that displace dirty victims run through the pipeline, and home 0 recalls a dirty line two cycles later. The test fails unless home 0's recall is taken after the five and before the last of their answers, so it is not alone and the recall bound does not apply to it. Every recall must be answered exactly once with its data, no recalled line may stay owned, and the lines must load back with their data
-     - listed
-   * - ``rc_recall_bound_held_response``
-     - Home 0 recalls a dirty line around the second grant beat of one of its read-owns, with the recall placed from 4 cycles before to 4 cycles after the grant's release. From the second grant beat the home holds its response ready low until a response has waited 8 cycles, so in some runs the recall's answer waits behind the held ``RSP_ACK``. Each run must send exactly one ``RSP_ACK`` and one recall answer with its data, and leave the granted line owned and the recalled one not. The test fails unless at least one run presents the answer after the ``RSP_ACK`` is taken
-     - listed
    * - ``rc_victim_abort_counts``
      - At home 0 with dirty lines and at home 1 with clean ones, one set is filled one line past its ways, so one victim request is sent as usual. The credit pulses then stop, misses in other sets take every credit but one, and the fill of one more line of the set takes the last, so its victim request waits at the port. One credit pulse lets the port take the request, and the epoch moves on in the next cycle, which withdraws it. The test fails unless the port took that request and no credit was left. ``WRITEBACKS`` and ``EVICTS`` must each rise by the writebacks and evicts that left on the ports (1 and 1)
      - listed
+
+Region cache checker cases
+--------------------------
+
+These tests give the cache's checkers input that keeps the Region Cache
+Specification's rules around an abort and around the recall bound, and each
+also checks the cache's own answers and lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - What it checks
+     - Status
    * - ``rc_beat_order_abort``
      - Home 1 recalls a dirty line, takes beat 0 of its data and then holds its data ready low for 300 cycles with beat 1 presented. ``HOME_CMD`` aborts the home, beat 1 must be withdrawn and ``LINES_VALID`` of the home must read 0. The home is enabled with a new epoch, a store makes a second line dirty, and its recall must be answered with both beats and the stored data, which the home port checker sees as a new pair starting with beat 0. The first line then reads as memory holds it, because its store was lost with the abort
      - listed
    * - ``rc_beat_pair_abort``
      - Home 1 recalls a dirty line with its data ready held low, so beat 0 waits at the port. The ready rises in the cycle after the ``HOME_CMD`` access, in which the port aborts the home, so beat 0 is taken in the abort cycle and beat 1 must not be presented in the next cycle. The test fails unless beat 0 was taken in exactly that cycle. The home is enabled with a new epoch, and the recall of a second dirty line must be answered with both beats and the stored data
+     - listed
+   * - ``rc_abort_cmd_beat_taken``
+     - A dirty recall of home 1 is answered while the home takes nothing, so the answer and beat 0 wait at the port. The home takes both in the cycle after the access phase of a ``HOME_CMD`` write, which is the cycle the abort reaches the port. Beat 1 must not be presented then or later, ``LINES_VALID`` of the home must read 0, ``ABORT_BUSY`` must be clear and the abort done bit set. After a new epoch a second dirty recall must leave with both beats, and both lines must read back
+     - listed
+   * - ``rc_abort_epoch_taken``
+     - The home takes what the cache presents in the cycle a new epoch appears: the answer to a recall of a clean line, and later beat 1 of a dirty line's recall data, whose answer and beat 0 it took a cycle earlier. Each must carry the old epoch, and nothing may be presented in the next cycle. The testbench drives the new epoch on the port a cycle ahead of the home model's own enable, so that the model still takes the message. Both lines must read back after the aborts
      - listed
    * - ``rc_abort_waiting_grant_beat``
      - Homes 0 and 1 each hold three grants and release them in the same cycle, so their beats take turns into the miss table, and ``HOME_CMD`` aborts home 1 0 to 5 cycles into the beats. At least one abort must fall in a cycle in which a beat of home 1 waits for the miss table, whose FIFO the abort empties. Every load must get its response, home 0's with the reference data, at least one of home 1's must end with an error response at every offset, and home 1's lines must read as memory holds them after it is enabled again
@@ -1380,11 +1395,11 @@ the crossing's testbench started with those cases alone.
    * - ``rc_recall_withdrawn_by_abort``
      - Home 0 owns a dirty line and presents a recall of it as the other three homes move their epochs on, so the recall waits at the pipeline's input behind their aborts. Home 0 then moves its own epoch on once the recall has waited 1 to 6 cycles, one run for each. The recall must be gone from the pipeline's input in the cycle of its home's abort, the pipeline must never take it and home 0's port must send no answer in the next 40 cycles. ``RECALLS`` must not move, ``LINES_VALID0``, ``ABORT_BUSY`` and ``ERRLOG_STATUS`` must read 0, and loads of both beats then return memory's value, because the store was lost with the line. The pipeline checker's ``a_recall_held`` allows this withdrawal
      - listed
-   * - ``rc_abort_cmd_beat_taken``
-     - A dirty recall of home 1 is answered while the home takes nothing, so the answer and beat 0 wait at the port. The home takes both in the cycle after the access phase of a ``HOME_CMD`` write, which is the cycle the abort reaches the port. Beat 1 must not be presented then or later, ``LINES_VALID`` of the home must read 0, ``ABORT_BUSY`` must be clear and the abort done bit set. After a new epoch a second dirty recall must leave with both beats, and both lines must read back
+   * - ``rc_recall_bound_other_homes``
+     - Homes 2, 3 and 1 recall five dirty lines together while fills of homes 1 to 3 that displace dirty victims run through the pipeline, and home 0 recalls a dirty line two cycles later. The test fails unless home 0's recall is taken after the five and before the last of their answers, so it is not alone and the recall bound does not apply to it. Every recall must be answered exactly once with its data, no recalled line may stay owned, and the lines must load back with their data
      - listed
-   * - ``rc_abort_epoch_taken``
-     - The home takes what the cache presents in the cycle a new epoch appears: the answer to a recall of a clean line, and later beat 1 of a dirty line's recall data, whose answer and beat 0 it took a cycle earlier. Each must carry the old epoch, and nothing may be presented in the next cycle. The testbench drives the new epoch on the port a cycle ahead of the home model's own enable, so that the model still takes the message. Both lines must read back after the aborts
+   * - ``rc_recall_bound_held_response``
+     - Home 0 recalls a dirty line around the second grant beat of one of its read-owns, with the recall placed from 4 cycles before to 4 cycles after the grant's release. From the second grant beat the home holds its response ready low until a response has waited 8 cycles, so in some runs the recall's answer waits behind the held ``RSP_ACK``. Each run must send exactly one ``RSP_ACK`` and one recall answer with its data, and leave the granted line owned and the recalled one not. The test fails unless at least one run presents the answer after the ``RSP_ACK`` is taken
      - listed
 
 Region cache miss count
