@@ -1401,6 +1401,12 @@ also checks the cache's own answers and lines.
    * - ``rc_recall_bound_held_response``
      - Home 0 recalls a dirty line around the second grant beat of one of its read-owns, with the recall placed from 4 cycles before to 4 cycles after the grant's release. From the second grant beat the home holds its response ready low until a response has waited 8 cycles, so in some runs the recall's answer waits behind the held ``RSP_ACK``. Each run must send exactly one ``RSP_ACK`` and one recall answer with its data, and leave the granted line owned and the recalled one not. The test fails unless at least one run presents the answer after the ``RSP_ACK`` is taken
      - listed
+   * - ``rc_core_reset_alone``
+     - A core reset with ``fab_rst_n`` high, while a response waits at the accelerator port and a request is presented to the disabled port. The accelerator is reset with the core and drops both. The port must stay closed through the reset, ``FAB_CTRL`` and ``REQS`` must read 0 after it, no request may be taken before ``FAB_CTRL.ENABLE`` is set although the homes are enabled, and then exactly one response, to the new request, must arrive
+     - listed (known issue)
+   * - ``rc_core_reset_pulse``
+     - As ``rc_core_reset_alone``, with the fabric clock at 0.25 of the home clock and a core reset one home cycle long, which falls between two fabric edges at seed 1. The homes keep their epoch until their first edge in the reset
+     - listed (known issue)
 
 Region cache miss count
 -----------------------

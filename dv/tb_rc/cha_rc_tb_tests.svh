@@ -1943,6 +1943,83 @@
     drain(3000, "lines after the aborts");
   endtask
 
+  // Core reset alone, with fab_rst_n high, while a response waits at the accelerator port and a
+  // request is presented to the disabled port. The accelerator is reset with the core and drops
+  // both, nothing crosses during the reset, and the port stays closed until FAB_CTRL.ENABLE. A
+  // pulse lasts one home cycle and can fall between two fabric edges.
+  task automatic test_core_reset_alone(bit pulse);
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned accepted_before;
+    longint unsigned responded_before;
+    longint unsigned fab_edges;
+    int unsigned waited;
+    start(pulse ? 0.25 : 0.5);
+    agent.ready_per_mille = 0;
+    send(ACC_LOAD, make_line(1 % RC_HOMES, 6, 700), 0, '1, 1);
+    waited = 0;
+    while (!u_acc_if.rsp_valid && (waited < 3000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_acc_if.rsp_valid) fail("no response waits at the accelerator port");
+    apb.write(RC_REG_FAB_CTRL, 0);
+    wait_fab_cycles(6);
+    if (u_acc_if.req_ready) fail("accelerator port open after FAB_CTRL.ENABLE was cleared");
+    send(ACC_LOAD, make_line(2 % RC_HOMES, 6, 710), 1, '1, 2);
+    wait_fab_cycles(8);
+    if (!(u_acc_if.req_valid && !u_acc_if.req_ready && u_acc_if.rsp_valid))
+      fail("no request presented to the disabled port beside the waiting response");
+
+    note(pulse ? "core reset alone, one home cycle long" : "core reset alone");
+    @(negedge clk);
+    rst_n = 1'b0;
+    agent.fabric_reset();
+    fab_edges = fab_cycle;
+    if (pulse) begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+      #0.1;
+      note($sformatf("%0d fabric edges in the core reset", fab_cycle - fab_edges));
+    end
+    repeat (4) begin
+      @(posedge fab_clk);
+      if (u_acc_if.req_ready || u_acc_if.rsp_valid)
+        fail("accelerator port open in the core reset or right after it");
+    end
+    if (!pulse) begin
+      wait_cycles(RESET_CYCLES);
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    scoreboard.fabric_reset();
+    foreach (ref_model.lines[line]) ref_model.reload_from_memory(line);
+    agent.ready_per_mille = 800;
+    @(posedge clk);
+    apb.expect_read(RC_REG_FAB_CTRL, 0, 32'h1, "FAB_CTRL after the core reset");
+    read_status(status);
+    if (status & STATUS_REQS)
+      fail($sformatf("FAB_STATUS 0x%08h: requests counted after the core reset", status));
+
+    // Closed until software enables the port, with the homes enabled and a request waiting
+    enable_homes();
+    accepted_before = scoreboard.accepted;
+    responded_before = scoreboard.responded;
+    send(ACC_LOAD, make_line(1 % RC_HOMES, 6, 700), 1, '1, 3);
+    repeat (100) begin
+      @(posedge fab_clk);
+      if (u_acc_if.req_ready) begin
+        fail("accelerator port open after the core reset without FAB_CTRL.ENABLE");
+        break;
+      end
+    end
+    if (scoreboard.accepted != accepted_before) fail("a request was taken before FAB_CTRL.ENABLE");
+    enable_port();
+    drain(3000, "request after the core reset");
+    if (scoreboard.responded - responded_before != 1)
+      fail($sformatf("%0d responses after the core reset, expected 1",
+                     scoreboard.responded - responded_before));
+  endtask
+
   task automatic run_test(string name);
     bit found;
     case (name)
@@ -2006,6 +2083,8 @@
       "rc_recall_withdrawn_by_abort": test_recall_withdrawn_by_abort();
       "rc_abort_cmd_beat_taken": test_abort_cmd_beat_taken();
       "rc_abort_epoch_taken": test_abort_epoch_taken();
+      "rc_core_reset_alone": test_core_reset_alone(0);
+      "rc_core_reset_pulse": test_core_reset_alone(1);
       default: begin
         run_model_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
