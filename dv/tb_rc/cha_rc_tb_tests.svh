@@ -1572,7 +1572,8 @@
     drain(3000, $sformatf("store to line 0x%0h %s", line, when));
     settle_homes(2000);
     data_answers_before = homes[home].recall_data_answers;
-    void'(homes[home].recall(line));
+    if (!homes[home].recall(line))
+      fail($sformatf("home %0d: recall of line 0x%0h not queued %s", home, line, when));
     settle_homes(2000);
     if (homes[home].recall_data_answers - data_answers_before != 1)
       fail($sformatf("home %0d: %0d recalls answered with data %s, expected 1", home,
@@ -1818,7 +1819,6 @@
     cha_line_t lines[$];
     logic [APB_DATA_W-1:0] status;
     int unsigned home;
-    longint unsigned data_answers_before;
     home = 1 % RC_HOMES;
     start(1.0);
     add_set_lines(lines, home, 33, 2, 1400);
@@ -1858,16 +1858,7 @@
     homes[home].in_ready_per_mille = 1000;
     homes[home].enable();
     wait_cycles(REGION_CREDITS + 8);
-    send(ACC_STORE, lines[1], 1);
-    drain(3000, "store after the abort");
-    settle_homes(2000);
-    data_answers_before = port_data_answers[home];
-    if (!homes[home].recall(lines[1]))
-      fail($sformatf("home %0d: recall of line 0x%0h not queued", home, lines[1]));
-    settle_homes(2000);
-    if (port_data_answers[home] - data_answers_before != 1)
-      fail($sformatf("home %0d: %0d recall answers with data, expected 1", home,
-                     port_data_answers[home] - data_answers_before));
+    recall_dirty_line(home, lines[1], "after the abort");
     foreach (lines[i]) send(ACC_LOAD, lines[i], i % 2);
     drain(3000, "lines after the abort");
   endtask
