@@ -303,7 +303,7 @@ before the recall's answer, and the home serves it after the recall.
    * - In a miss entry that has sent its ``RSP_ACK``
      - the entry's fill completes first, then the recall is answered as for a line in the array
    * - In a miss entry that has not sent its ``RSP_ACK``
-     - cannot happen, since the home sends no recall of a line before the acknowledge of its grant; the recall is logged as ``RC_ERR_UNEXP_RECALL`` and answered ``RSP_SNP_ACK``
+     - happens only when the home refused the line's writeback or evict and still counts it owned; the recall is logged as ``RC_ERR_UNEXP_RECALL`` and answered ``RSP_SNP_ACK``
 
 A recall is answered on the home port within 12 cycles of the cycle it is
 taken, when no other recall of any home is queued and the home takes responses
