@@ -20,6 +20,11 @@ module cha_rc_pipe_checker
     input logic                  [RC_HOMES-1:0]            miss_home_req_valid_o,
     input logic                  [RC_HOMES-1:0]            home_miss_req_ready_i,
     input cha_rc_miss_req_t      [RC_HOMES-1:0]            miss_home_req_o,
+    input logic                  [RC_HOMES-1:0]            home_miss_dat_valid_i,
+    input logic                  [RC_HOMES-1:0]            miss_home_dat_ready_o,
+    input cha_dat_t              [RC_HOMES-1:0]            home_miss_dat_i,
+    input logic                                            pipe_regs_err_valid_o,
+    input cha_rc_err_rec_t                                 pipe_regs_err_rec_o,
     input logic                                            pipe_wb_victim_valid_o,
     input cha_rc_victim_t                                  pipe_wb_victim_o,
     input logic                  [RC_HOMES-1:0]            home_abort_i,
@@ -34,11 +39,15 @@ module cha_rc_pipe_checker
     input logic                                            take_retry,
     input logic                                            take_new,
     input logic                                            abort_s1,
+    input logic                                            killed_s1,
+    input cha_rc_s1_op_t                                   s1_q,
     input cha_rc_home_t                                    home_s1,
     input logic                                            is_recall_s1,
     input logic                                            array_hit_s1,
     input logic                                            recall_wb_s1,
     input logic                                            cam_miss_s1,
+    input cha_rc_miss_idx_t                                cam_entry_s1,
+    input cha_rc_miss_update_t                             miss_update,
     input logic                  [ RC_WAYS-1:0]            hit_vector_s1,
     input logic                                            tag_wr_en_s1,
     input cha_rc_way_t                                     fill_way_s1,
@@ -99,9 +108,82 @@ module cha_rc_pipe_checker
   a_macro_free :
   assert property ((data_en_s2 & data_we_s3) == '0);
 
-  // A recall never finds a miss entry waiting for its grant
-  a_recall_not_on_open_miss :
-  assert property (s1_go && is_recall_s1 && !array_hit_s1 && !recall_wb_s1 |-> !cam_miss_s1);
+  // Recalls that find a miss entry waiting for its grant
+  // Only a home that refused the line's writeback or evict and still counts it owned sends one,
+  // and it recalls before it grants the line again, so no beat of the grant has come yet.
+  logic open_miss_recall_s1;
+  logic [RC_MISS-1:0] read_own_open_q;
+  cha_rc_home_t [RC_MISS-1:0] read_own_home_q;
+  logic [RC_MISS-1:0] grant_begun_q;
+
+  assign open_miss_recall_s1 = s1_go && is_recall_s1 && !array_hit_s1 && !recall_wb_s1 && cam_miss_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_own_open_q <= '0;
+      read_own_home_q <= '0;
+      grant_begun_q   <= '0;
+    end else begin
+      for (int unsigned h = 0; h < RC_HOMES; h++) begin
+        if (home_miss_dat_valid_i[h] && miss_home_dat_ready_o[h]
+            && ((home_miss_dat_i[h].txn_id >> RC_MISS_W) == '0)
+            && read_own_open_q[cha_rc_miss_idx_t'(home_miss_dat_i[h].txn_id)]
+            && (read_own_home_q[cha_rc_miss_idx_t'(home_miss_dat_i[h].txn_id)] == cha_rc_home_t'(h)))
+          grant_begun_q[cha_rc_miss_idx_t'(home_miss_dat_i[h].txn_id)] <= 1'b1;
+      end
+      if (miss_update.act inside {MISS_ACT_FILL, MISS_ACT_POP}) begin
+        read_own_open_q[miss_update.entry] <= 1'b0;
+        grant_begun_q[miss_update.entry]   <= 1'b0;
+      end
+      for (int unsigned h = 0; h < RC_HOMES; h++) begin
+        if (miss_home_req_valid_o[h] && home_miss_req_ready_i[h]) begin
+          read_own_open_q[miss_home_req_o[h].entry] <= 1'b1;
+          read_own_home_q[miss_home_req_o[h].entry] <= cha_rc_home_t'(h);
+          grant_begun_q[miss_home_req_o[h].entry]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_open_miss_recall_before_grant :
+  assert property (open_miss_recall_s1 |-> !grant_begun_q[cam_entry_s1]);
+
+  // Log it, answer it without data, and leave the entry waiting
+  a_open_miss_recall_kept :
+  assert property (open_miss_recall_s1 |-> (miss_update.act == MISS_ACT_NONE) && !state_wr_s1);
+  a_open_miss_recall_logged :
+  assert property (open_miss_recall_s1 |=> pipe_regs_err_valid_o
+                   && (pipe_regs_err_rec_o.code == RC_ERR_UNEXP_RECALL)
+                   && (pipe_regs_err_rec_o.home == $past(
+      home_s1
+  )) && (pipe_regs_err_rec_o.line == $past(
+      s1_q.line
+  )) && (pipe_regs_err_rec_o.id == $past(
+      s1_q.trk
+  )));
+  a_recall_logged_on_open_miss :
+  assert property (pipe_regs_err_valid_o |-> $past(open_miss_recall_s1));
+
+  logic [RC_HOMES-1:0][2**TXN_ID_W-1:0] bare_answer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bare_answer_q <= '0;
+    end else begin
+      if (pipe_home_answer_valid_o)
+        bare_answer_q[pipe_home_answer_o.home][pipe_home_answer_o.trk_id] <= 1'b0;
+      if (open_miss_recall_s1 && !killed_s1) bare_answer_q[home_s1][s1_q.trk] <= 1'b1;
+      for (int unsigned h = 0; h < RC_HOMES; h++) begin
+        if (home_abort_i[h]) bare_answer_q[h] <= '0;
+      end
+    end
+  end
+
+  a_open_miss_recall_bare :
+  assert property (pipe_home_answer_valid_o && bare_answer_q[pipe_home_answer_o.home][pipe_home_answer_o.trk_id]
+                   |-> !pipe_home_answer_o.with_data);
+  c_open_miss_recall :
+  cover property (open_miss_recall_s1);
 
   // Every accepted request gets exactly one response
   logic [RC_TAGS-1:0] tag_busy_q;
