@@ -96,6 +96,8 @@ class cha_rc_home_model;
   longint unsigned fifo_arrival[$];
   bit owner[cha_line_t];
   cha_line_t owned_list[$];
+  // Lines still counted owned after the home refused their writeback or evict
+  bit refused_owned[cha_line_t];
   cha_rc_home_line lines[cha_line_t];
   cha_rc_home_txn by_trk[int unsigned];
   bit trk_busy[NUM_TRACKERS];
@@ -126,6 +128,7 @@ class cha_rc_home_model;
   longint unsigned evicts;
   longint unsigned recalls;
   longint unsigned recall_data_answers;
+  longint unsigned owner_recalls;
   longint unsigned rewrites;
   longint unsigned dropped;
   int unsigned misses_in_flight;
@@ -197,6 +200,7 @@ class cha_rc_home_model;
     fifo_arrival.delete();
     owner.delete();
     owned_list.delete();
+    refused_owned.delete();
     lines.delete();
     by_trk.delete();
     foreach (trk_busy[t]) trk_busy[t] = 0;
@@ -286,6 +290,7 @@ class cha_rc_home_model;
   endfunction
 
   function void set_owner(cha_line_t line, bit value);
+    if (refused_owned.exists(line)) refused_owned.delete(line);
     if (value) begin
       if (!(owner.exists(line) && owner[line])) owned_list.push_back(line);
       owner[line] = 1;
@@ -391,6 +396,8 @@ class cha_rc_home_model;
     cha_rsp_t rsp;
     home_dat_item_t dat_item;
     home_rsp_item_t rsp_item;
+    if (req.opcode != OP_READ_OWN && owns(req.addr[ADDR_W-1:OFFSET_W]))
+      refused_owned[req.addr[ADDR_W-1:OFFSET_W]] = 1;
     if (req.opcode == OP_READ_OWN) begin
       beat = '0;
       beat.txn_id = req.txn_id;
@@ -448,6 +455,33 @@ class cha_rc_home_model;
     grants++;
   endfunction
 
+  // Move a recall of the line to the head of its queue, ahead of the read-own that found the line
+  // owned, or queue a new one there
+  function bit recall_ahead(cha_line_t line);
+    cha_rc_home_line record;
+    cha_rc_home_txn txn;
+    int trk;
+    record = line_record(line);
+    foreach (record.txns[i]) begin
+      if (record.txns[i].kind == HOME_RECALL) begin
+        txn = record.txns[i];
+        record.txns.delete(i);
+        record.txns.push_front(txn);
+        return 1;
+      end
+    end
+    trk = take_trk();
+    if (trk < 0) return 0;
+    txn = new();
+    txn.kind = HOME_RECALL;
+    txn.state = HOME_QUEUED;
+    txn.line = line;
+    txn.trk = trk;
+    record.recall_queued = 1;
+    record.txns.push_front(txn);
+    return 1;
+  endfunction
+
   function void end_txn(cha_rc_home_txn txn);
     cha_rc_home_line record;
     record = line_record(txn.line);
@@ -463,6 +497,16 @@ class cha_rc_home_model;
     trace(txn.line, $sformatf("%s tracker %0d acts, owned %0d", txn.kind.name(), txn.trk, owns(txn.line)));
     case (txn.kind)
       HOME_READ_OWN: begin
+        // Recall a refused line first and grant it once the recall has ended. Without a free
+        // tracker the read-own stays in its delay state and tries again in the next cycle.
+        if (owns(txn.line) && refused_owned.exists(txn.line)) begin
+          if (recall_ahead(txn.line)) begin
+            txn.state = HOME_QUEUED;
+            owner_recalls++;
+            trace(txn.line, "read-own of a refused line, recalled first");
+          end
+          return;
+        end
         if (owns(txn.line))
           fail($sformatf("%s: read-own of line 0x%0h, which the cache still owns", name(), txn.line));
         send_grant(txn);
