@@ -2072,6 +2072,7 @@
       "rc_cov_join_replay": test_cov_join_replay();
       "rc_cov_wb_reserve_later": test_cov_wb_reserve_later();
       "rc_recall_withdrawn_by_abort": test_recall_withdrawn_by_abort();
+      "rc_recall_after_refused_writeback": test_recall_after_refused_writeback();
       "rc_abort_cmd_beat_taken": test_abort_cmd_beat_taken();
       "rc_abort_epoch_taken": test_abort_epoch_taken();
       "rc_core_reset_alone": test_core_reset_alone(0);

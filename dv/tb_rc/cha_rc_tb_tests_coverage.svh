@@ -692,3 +692,142 @@
     note($sformatf("%0d of %0d recalls withdrawn by their home's abort", withdrawn, waits));
     recall_everything(4000);
   endtask
+
+  // The home refuses the writeback of a dirty victim, so it still counts the line owned and the
+  // store is lost. The accelerator loads the line again, and the home recalls it before granting
+  // the read-own. The recall meets the miss entry that waits for the grant, is logged and answered
+  // without data, and the load then reads memory's value.
+  task automatic test_recall_after_refused_writeback();
+    cha_line_t set_lines[$];
+    cha_line_t fresh[$];
+    cha_line_t line;
+    cha_req_t victim;
+    line_value_t stored;
+    logic [APB_DATA_W-1:0] counts_before[RC_COUNTERS];
+    logic [APB_DATA_W-1:0] counts_after[RC_COUNTERS];
+    longint unsigned answers_before;
+    longint unsigned data_answers_before;
+    longint unsigned writebacks_before;
+    longint unsigned owner_recalls_before;
+    longint unsigned loads_before;
+    int unsigned recalls_seen;
+    int unsigned bare_answers;
+    int unsigned data_answers;
+    int unsigned acks;
+    logic [TXN_ID_W-1:0] recall_trk;
+    longint unsigned answer_cycle;
+    longint unsigned grant_cycle;
+    start(1.0);
+
+    // Own every way of one set of home 0 dirty
+    add_set_lines(set_lines, 0, 44, RC_WAYS, 1400);
+    warm(set_lines, 1);
+    settle_homes(2000);
+    read_counters(counts_before);
+    answers_before = port_answers[0];
+    data_answers_before = port_data_answers[0];
+    writebacks_before = port_writebacks[0];
+
+    // Fill one more line of the set, and hold the writeback of its victim at the home
+    fork
+      serve_with_victims_held(0);
+    join_none
+    add_set_lines(fresh, 0, 44, 1, 1400 + RC_WAYS);
+    send(ACC_LOAD, fresh[0], 0);
+    drain(3000, "fill that displaces a dirty line");
+    for (int i = 0; i < 2000 && held_victims[0].size() == 0; i++) @(posedge clk);
+    if (held_victims[0].size() != 1 || held_victims[0][0].opcode != OP_WRITEBACK) begin
+      fail($sformatf("%0d victim requests held at home 0, expected one writeback", held_victims[0].size()));
+      victim_hold[0] = 0;
+      return;
+    end
+    victim = held_victims[0][0];
+    line = line_of_req(victim);
+
+    // Refuse it: the entry frees, the store is lost, and the home keeps the line
+    refuse_held_victim(0, 0);
+    held_victims[0].delete();
+    held_trackers[0].delete();
+    victim_hold[0] = 0;
+    wait_cycles(40);
+    note($sformatf("writeback of line 0x%0h refused", line));
+    expect_record(RC_ERR_ANSWER, 0, line, victim.txn_id, "refused writeback");
+    stored = ref_model.get(line).candidates[0];
+    ref_model.reload_from_memory(line);
+    if (line_matches(stored, ref_model.memory_value(line)))
+      fail($sformatf("the store to line 0x%0h left memory's value, so its loss cannot be seen", line));
+    if (!homes[0].owns(line))
+      fail($sformatf("home 0 no longer counts line 0x%0h owned after refusing its writeback", line));
+
+    // Load the line again and follow home 0's port until the grant is acknowledged
+    owner_recalls_before = homes[0].owner_recalls;
+    loads_before = ref_model.loads_checked;
+    recalls_seen = 0;
+    bare_answers = 0;
+    data_answers = 0;
+    acks = 0;
+    recall_trk = '0;
+    answer_cycle = 0;
+    grant_cycle = 0;
+    send(ACC_LOAD, line, 1);
+    for (int i = 0; i < 3000 && acks == 0; i++) begin
+      @(negedge clk);
+      if (home_snp_valid[0] && home_snp_ready[0] && home_snp[0].addr[ADDR_W-1:OFFSET_W] == line) begin
+        recalls_seen++;
+        recall_trk = home_snp[0].trk_id;
+      end
+      if (home_rsp_out_valid[0] && home_rsp_out_ready[0]) begin
+        if (home_rsp_out[0].opcode == RSP_SNP_ACK && home_rsp_out[0].trk_id == recall_trk && recalls_seen != 0) begin
+          bare_answers++;
+          answer_cycle = cycle;
+        end
+        if (home_rsp_out[0].opcode == RSP_SNP_ACK_DATA) data_answers++;
+        if (home_rsp_out[0].opcode == RSP_ACK) acks++;
+      end
+      if (home_dat_in_valid[0] && home_dat_in_ready[0] && !home_dat_in[0].txn_id[RC_TXN_TABLE_BIT]
+          && grant_cycle == 0)
+        grant_cycle = cycle;
+    end
+    drain(3000, "load of the refused line");
+    settle_homes(2000);
+    note($sformatf("recall of line 0x%0h with tracker %0d answered at cycle %0d, grant at cycle %0d",
+                   line, recall_trk, answer_cycle, grant_cycle));
+
+    // Check the recall, its answer and the grant that follows it
+    if (recalls_seen != 1)
+      fail($sformatf("%0d recalls of line 0x%0h reached the cache, expected 1", recalls_seen, line));
+    if (homes[0].owner_recalls - owner_recalls_before != 1)
+      fail($sformatf("home 0 recalled %0d refused lines ahead of their read-owns, expected 1",
+                     homes[0].owner_recalls - owner_recalls_before));
+    if (bare_answers != 1 || data_answers != 0)
+      fail($sformatf("the recall got %0d RSP_SNP_ACK and %0d RSP_SNP_ACK_DATA answers, expected one RSP_SNP_ACK",
+                     bare_answers, data_answers));
+    if (port_answers[0] - answers_before != 1 || port_data_answers[0] - data_answers_before != 0)
+      fail($sformatf("%0d recall answers (%0d with data) left home 0's port, expected 1 without data",
+                     port_answers[0] - answers_before, port_data_answers[0] - data_answers_before));
+    if (acks != 1 || grant_cycle == 0 || grant_cycle <= answer_cycle)
+      fail($sformatf("grant at cycle %0d and %0d acknowledges after the answer at cycle %0d, expected one grant after it",
+                     grant_cycle, acks, answer_cycle));
+    if (!homes[0].owns(line)) fail($sformatf("home 0 does not own line 0x%0h after the new grant", line));
+    if (ref_model.loads_checked - loads_before != 1)
+      fail($sformatf("%0d loads of line 0x%0h checked, expected 1", ref_model.loads_checked - loads_before, line));
+
+    // Check the log and the counters
+    expect_record(RC_ERR_UNEXP_RECALL, 0, line, recall_trk, "recall of a line waiting for its grant");
+    apb.expect_read(RC_REG_ERRLOG_STATUS, 0, '1, "error log after the two records");
+    read_counters(counts_after);
+    expect_rise("HITS", counts_before[COUNTER_HITS], counts_after[COUNTER_HITS], 0, "hits expected");
+    expect_rise("MISSES", counts_before[COUNTER_MISSES], counts_after[COUNTER_MISSES], 2, "misses expected");
+    expect_rise("RECALLS", counts_before[COUNTER_RECALLS], counts_after[COUNTER_RECALLS], 1, "recalls answered");
+    expect_rise("RECALL_DATA", counts_before[COUNTER_RECALL_DATA], counts_after[COUNTER_RECALL_DATA], 0,
+                "recalls answered with data");
+    if (port_writebacks[0] - writebacks_before != 2)
+      fail($sformatf("%0d writebacks left home 0's port, expected the refused one and that of the new fill's victim",
+                     port_writebacks[0] - writebacks_before));
+    expect_rise("WRITEBACKS", counts_before[COUNTER_WRITEBACKS], counts_after[COUNTER_WRITEBACKS],
+                port_writebacks[0] - writebacks_before, "writebacks sent");
+    expect_rise("EVICTS", counts_before[COUNTER_EVICTS], counts_after[COUNTER_EVICTS], 0, "evicts sent");
+    expect_rise("ERROR_ANSWERS", counts_before[COUNTER_ERROR_ANSWERS], counts_after[COUNTER_ERROR_ANSWERS], 1,
+                "error answers");
+    recall_everything(4000);
+  endtask
