@@ -1367,8 +1367,8 @@ Region cache checker cases
 --------------------------
 
 These tests give the cache's checkers input that keeps the Region Cache
-Specification's rules around an abort and around the recall bound, and each
-also checks the cache's own answers and lines.
+Specification's rules around an abort, around the recall bound and after a
+refused writeback, and each also checks the cache's own answers and lines.
 
 .. list-table::
    :header-rows: 1
@@ -1394,6 +1394,9 @@ also checks the cache's own answers and lines.
      - listed
    * - ``rc_recall_withdrawn_by_abort``
      - Home 0 owns a dirty line and presents a recall of it as the other three homes move their epochs on, so the recall waits at the pipeline's input behind their aborts. Home 0 then moves its own epoch on once the recall has waited 1 to 6 cycles, one run for each. The recall must be gone from the pipeline's input in the cycle of its home's abort, the pipeline must never take it and home 0's port must send no answer in the next 40 cycles. ``RECALLS`` must not move, ``LINES_VALID0``, ``ABORT_BUSY`` and ``ERRLOG_STATUS`` must read 0, and loads of both beats then return memory's value, because the store was lost with the line. The pipeline checker's ``a_recall_held`` allows this withdrawal
+     - listed
+   * - ``rc_recall_after_refused_writeback``
+     - Home 0 owns every way of one set dirty, and a fill in the set sends the writeback of one of them, which home 0 answers with an error. The entry frees, ``RC_ERR_ANSWER`` is logged with the line and the writeback's ``txn_id``, and the store is lost, while the home still counts the line owned. A load of the line then sends a read-own, and the home recalls the line before it grants it, so the recall meets the miss entry waiting for its grant. The recall must be taken once and answered ``RSP_SNP_ACK`` exactly once with no data, the grant must follow the answer and be acknowledged once, the load must return memory's value, and ``RC_ERR_UNEXP_RECALL`` must be logged with the line and the recall's ``trk_id``. ``MISSES`` must rise by 2, ``WRITEBACKS`` by 2 (the refused writeback and that of the victim of the load's fill), ``RECALLS`` and ``ERROR_ANSWERS`` by 1, and ``HITS``, ``RECALL_DATA`` and ``EVICTS`` not at all. The pipeline checker's ``a_open_miss_recall_before_grant`` allows this recall, because no beat of the grant has arrived, and its ``a_open_miss_recall_logged`` and ``a_open_miss_recall_bare`` check the record and the answer
      - listed
    * - ``rc_recall_bound_other_homes``
      - Homes 2, 3 and 1 recall five dirty lines together while fills of homes 1 to 3 that displace dirty victims run through the pipeline, and home 0 recalls a dirty line two cycles later. The test fails unless home 0's recall is taken after the five and before the last of their answers, so it is not alone and the recall bound does not apply to it. Every recall must be answered exactly once with its data, no recalled line may stay owned, and the lines must load back with their data
