@@ -70,14 +70,30 @@ module cha_rc_cdc_checker
       rsp_rd_gray ^ $past(rsp_rd_gray)
   ) <= 1);
 
+  // Keep the core side's last pointers in flops that reset with them
+  // A core reset one edge long ends in the time step of that edge, so the check runs there and
+  // $past would still return the pointers from before the reset.
+  logic [PTR_W-1:0] req_rd_gray_q;
+  logic [PTR_W-1:0] rsp_wr_gray_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_rd_gray_q <= '0;
+      rsp_wr_gray_q <= '0;
+    end else begin
+      req_rd_gray_q <= req_rd_gray;
+      rsp_wr_gray_q <= rsp_wr_gray;
+    end
+  end
+
   a_req_rd_gray :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      req_rd_gray ^ $past(req_rd_gray)
+      req_rd_gray ^ req_rd_gray_q
   ) <= 1);
 
   a_rsp_wr_gray :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      rsp_wr_gray ^ $past(rsp_wr_gray)
+      rsp_wr_gray ^ rsp_wr_gray_q
   ) <= 1);
 
   // Occupancy of each FIFO stays between empty and full

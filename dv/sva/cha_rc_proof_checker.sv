@@ -63,11 +63,15 @@ module cha_rc_proof_checker
   localparam int unsigned ABORT_GRACE = 4;
 
   // Tags in the cache, on the fabric clock
+  // A core reset loses every request in flight as a fabric reset does.
+  logic fab_side_rst_n;
   logic [RC_TAGS-1:0] tag_open_q;
   logic [RC_TAGS-1:0] tag_store_q;
 
-  always_ff @(posedge fab_clk or negedge fab_rst_n) begin
-    if (!fab_rst_n) begin
+  assign fab_side_rst_n = rst_n && fab_rst_n;
+
+  always_ff @(posedge fab_clk or negedge fab_side_rst_n) begin
+    if (!fab_side_rst_n) begin
       tag_open_q  <= '0;
       tag_store_q <= '0;
     end else begin

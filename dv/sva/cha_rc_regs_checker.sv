@@ -56,8 +56,20 @@ module cha_rc_regs_checker
       |-> $past(apb_psel_i && apb_penable_i && apb_pwrite_i && (apb_paddr_i == RC_REG_HOME_CMD)));
 
   // Abort busy from the abort until the pipeline's busy level falls
+  // The reference is a flop of its own, because a core reset one edge long leaves $past with the
+  // inputs of the edge in reset, where the register itself was held at 0.
+  logic [RC_HOMES-1:0] abort_busy_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_busy_expected_q <= '0;
+    end else begin
+      abort_busy_expected_q <= home_abort_i | pipe_regs_abort_busy_i;
+    end
+  end
+
   a_abort_busy :
-  assert property (abort_busy_q == $past(home_abort_i | pipe_regs_abort_busy_i));
+  assert property (abort_busy_q == abort_busy_expected_q);
 
   logic [RC_HOMES-1:0] abort_done;
   assign abort_done = abort_busy_q & ~(home_abort_i | pipe_regs_abort_busy_i);

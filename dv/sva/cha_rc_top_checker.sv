@@ -69,9 +69,27 @@ module cha_rc_top_checker
     return {dat.txn_id, dat.trk_id, dat.beat, dat.grant, dat.error, dat.byte_en, dat.poison, dat.data};
   endfunction
 
+  // Core reset as the fabric side sees it
+  // rst_n can fall and rise between two fabric edges, so its level sets these flops. They clear
+  // on the second fabric edge after rst_n rises, because the accelerator, reset with the core,
+  // may drop its request only at its next fabric edge.
+  logic [1:0] core_reset_fab_q;
+  logic core_reset_recent;
+
+  always_ff @(posedge fab_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_reset_fab_q <= 2'b11;
+    end else begin
+      core_reset_fab_q <= {core_reset_fab_q[0], 1'b0};
+    end
+  end
+
+  assign core_reset_recent = core_reset_fab_q[1];
+
   // Accelerator port: no transfer in reset, stable requests and responses
   property p_stable_fab(logic valid, logic ready, logic [$bits(cha_rc_acc_req_t)-1:0] payload);
-    @(posedge fab_clk) disable iff (!fab_rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge fab_clk) disable iff (!fab_rst_n)
+      valid && !ready |=> core_reset_recent || (valid && $stable(payload));
   endproperty
 
   a_acc_req_stable :
@@ -80,11 +98,13 @@ module cha_rc_top_checker
 
   a_acc_rsp_stable :
   assert property (@(posedge fab_clk) disable iff (!fab_rst_n)
-                   acc_rsp_valid_o && !acc_rsp_ready_i |=> acc_rsp_valid_o && $stable(acc_rsp_o))
+                   acc_rsp_valid_o && !acc_rsp_ready_i |=> core_reset_recent
+                   || (acc_rsp_valid_o && $stable(acc_rsp_o)))
   else report("accelerator response dropped or changed before it was taken");
 
   a_acc_closed_in_reset :
-  assert property (@(posedge fab_clk) !fab_rst_n |-> !acc_req_ready_o && !acc_rsp_valid_o)
+  assert property (@(posedge fab_clk) !fab_rst_n || core_reset_recent
+                   |-> !acc_req_ready_o && !acc_rsp_valid_o)
   else report("accelerator port open while the fabric side is in reset");
 
   a_acc_rsp_known :
