@@ -1934,6 +1934,88 @@
     drain(3000, "lines after the aborts");
   endtask
 
+  // Core resets alone of 1 to 8 home edges at fabric clocks of 0.25, 0.5 and 1 of the home clock,
+  // each while a response waits at the accelerator port and a request is presented to the
+  // disabled port. The homes and the accelerator are reset with the core.
+  task automatic test_core_reset_widths();
+    real ratios[3] = '{0.25, 0.5, 1.0};
+    cha_rc_rng rng = new(seed, 3);
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned accepted_before;
+    longint unsigned responded_before;
+    longint unsigned fab_edges;
+    int unsigned round;
+    int unsigned waited;
+    bit opened;
+
+    start(ratios[0]);
+    round = 0;
+    foreach (ratios[r]) begin
+      fab_ratio = ratios[r];
+      note($sformatf("fabric clock at %0.2f of the home clock", ratios[r]));
+      for (int unsigned width = 1; width <= 8; width++) begin
+        // Leave a response waiting and present a request to the disabled port
+        agent.ready_per_mille = 0;
+        send(ACC_LOAD, make_line(round % RC_HOMES, 5, 900 + round), 0, '1, 1);
+        waited = 0;
+        while (!u_acc_if.rsp_valid && (waited < 3000)) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!u_acc_if.rsp_valid) fail("no response waits at the accelerator port");
+        apb.write(RC_REG_FAB_CTRL, 0);
+        wait_fab_cycles(6);
+        send(ACC_LOAD, make_line((round + 1) % RC_HOMES, 5, 950 + round), 1, '1, 2);
+        wait_fab_cycles(8);
+        if (!(u_acc_if.req_valid && !u_acc_if.req_ready && u_acc_if.rsp_valid))
+          fail("no request presented to the disabled port beside the waiting response");
+
+        // Reset the core for width home edges from a seeded point of the fabric clock
+        wait_cycles(rng.range(0, 3));
+        @(negedge clk);
+        rst_n = 1'b0;
+        agent.fabric_reset();
+        fab_edges = fab_cycle;
+        repeat (width) @(posedge clk);
+        rst_n <= 1'b1;
+        #0.1;
+        note($sformatf("core reset of %0d home edges, %0d fabric edges", width,
+                       fab_cycle - fab_edges));
+        if (home_epoch != '0) fail("a home kept its epoch through the core reset");
+
+        // Check the state after the reset in its first cycle
+        scoreboard.fabric_reset();
+        foreach (ref_model.lines[line]) ref_model.reload_from_memory(line);
+        agent.ready_per_mille = 800;
+        @(posedge clk);
+        apb.expect_read(RC_REG_FAB_CTRL, 0, 32'h1, "FAB_CTRL after the core reset");
+        read_status(status);
+        if (status & STATUS_REQS)
+          fail($sformatf("FAB_STATUS 0x%08h: requests counted after the core reset", status));
+
+        // Keep the port closed until FAB_CTRL.ENABLE, then answer one new request
+        enable_homes();
+        accepted_before = scoreboard.accepted;
+        responded_before = scoreboard.responded;
+        send(ACC_LOAD, make_line(round % RC_HOMES, 5, 900 + round), 1, '1, 3);
+        opened = 0;
+        repeat (20) begin
+          @(posedge fab_clk);
+          opened |= u_acc_if.req_ready;
+        end
+        if (opened) fail("accelerator port open after the core reset without FAB_CTRL.ENABLE");
+        if (scoreboard.accepted != accepted_before)
+          fail("a request was taken before FAB_CTRL.ENABLE");
+        enable_port();
+        drain(3000, "request after the core reset");
+        if (scoreboard.responded - responded_before != 1)
+          fail($sformatf("%0d responses after the core reset, expected 1",
+                         scoreboard.responded - responded_before));
+        round++;
+      end
+    end
+  endtask
+
   // Core reset alone, with fab_rst_n high, while a response waits at the accelerator port and a
   // request is presented to the disabled port. The accelerator is reset with the core and drops
   // both, nothing crosses during the reset, and the port stays closed until FAB_CTRL.ENABLE. A
@@ -2074,6 +2156,7 @@
       "rc_recall_withdrawn_by_abort": test_recall_withdrawn_by_abort();
       "rc_abort_cmd_beat_taken": test_abort_cmd_beat_taken();
       "rc_abort_epoch_taken": test_abort_epoch_taken();
+      "rc_core_reset_widths": test_core_reset_widths();
       "rc_core_reset_alone": test_core_reset_alone(0);
       "rc_core_reset_pulse": test_core_reset_alone(1);
       default: begin
