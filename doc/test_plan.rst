@@ -1048,7 +1048,7 @@ while the answer waits at the home port is legal.
    * - Every accelerator request answered exactly once
      - ``a_response_once``: every response has the tag of a request in the cache
        and its opcode
-     - ``a_response_once`` on the fabric clock, cleared by a fabric reset
+     - ``a_response_once`` on the fabric clock, cleared by a fabric or core reset
    * - No read-own for a line held or with a writeback entry
      - ``a_read_own``: no read-own of a line granted and not since given up by a
        recall answer, a writeback or an evict, of a line with a read-own open,
@@ -1403,10 +1403,13 @@ also checks the cache's own answers and lines.
      - listed
    * - ``rc_core_reset_alone``
      - A core reset with ``fab_rst_n`` high, while a response waits at the accelerator port and a request is presented to the disabled port. The accelerator is reset with the core and drops both. The port must stay closed through the reset, ``FAB_CTRL`` and ``REQS`` must read 0 after it, no request may be taken before ``FAB_CTRL.ENABLE`` is set although the homes are enabled, and then exactly one response, to the new request, must arrive
-     - listed (known issue)
+     - listed
    * - ``rc_core_reset_pulse``
      - As ``rc_core_reset_alone``, with the fabric clock at 0.25 of the home clock and a core reset one home cycle long, which falls between two fabric edges at seed 1. The homes keep their epoch until their first edge in the reset
-     - listed (known issue)
+     - listed
+   * - ``rc_core_reset_widths``
+     - As ``rc_core_reset_alone``, repeated for core resets of 1 to 8 home edges at fabric clocks of 0.25, 0.5 and 1 of the home clock, each starting 0 to 3 home cycles (seeded) after the port is busy, so that short resets fall between two fabric edges or span one. Every home's epoch must be 0 after each reset. The port checker must accept the dropped response and request up to the second fabric edge after ``rst_n`` rises, and the register and crossing checkers must hold at a reset one edge long
+     - listed
 
 Region cache miss count
 -----------------------
