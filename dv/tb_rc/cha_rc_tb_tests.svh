@@ -1934,19 +1934,68 @@
     drain(3000, "lines after the aborts");
   endtask
 
+  // Leave a response waiting at the accelerator port and present a request to the disabled port
+  task automatic busy_port_for_core_reset(cha_line_t waiting, cha_line_t presented);
+    int unsigned waited;
+    agent.ready_per_mille = 0;
+    send(ACC_LOAD, waiting, 0, '1, 1);
+    waited = 0;
+    while (!u_acc_if.rsp_valid && (waited < 3000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_acc_if.rsp_valid) fail("no response waits at the accelerator port");
+    apb.write(RC_REG_FAB_CTRL, 0);
+    wait_fab_cycles(6);
+    if (u_acc_if.req_ready) fail("accelerator port open after FAB_CTRL.ENABLE was cleared");
+    send(ACC_LOAD, presented, 1, '1, 2);
+    wait_fab_cycles(8);
+    if (!(u_acc_if.req_valid && !u_acc_if.req_ready && u_acc_if.rsp_valid))
+      fail("no request presented to the disabled port beside the waiting response");
+  endtask
+
+  // Check the port after a core reset: FAB_CTRL and REQS at 0, closed for closed_edges fabric
+  // edges with the homes enabled and a request waiting, then exactly one response
+  task automatic check_port_after_core_reset(cha_line_t line, int unsigned closed_edges);
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned accepted_before;
+    longint unsigned responded_before;
+    scoreboard.fabric_reset();
+    foreach (ref_model.lines[reloaded]) ref_model.reload_from_memory(reloaded);
+    agent.ready_per_mille = 800;
+    @(posedge clk);
+    apb.expect_read(RC_REG_FAB_CTRL, 0, 32'h1, "FAB_CTRL after the core reset");
+    read_status(status);
+    if (status & STATUS_REQS)
+      fail($sformatf("FAB_STATUS 0x%08h: requests counted after the core reset", status));
+
+    enable_homes();
+    accepted_before = scoreboard.accepted;
+    responded_before = scoreboard.responded;
+    send(ACC_LOAD, line, 1, '1, 3);
+    repeat (closed_edges) begin
+      @(posedge fab_clk);
+      if (u_acc_if.req_ready) begin
+        fail("accelerator port open after the core reset without FAB_CTRL.ENABLE");
+        break;
+      end
+    end
+    if (scoreboard.accepted != accepted_before) fail("a request was taken before FAB_CTRL.ENABLE");
+    enable_port();
+    drain(3000, "request after the core reset");
+    if (scoreboard.responded - responded_before != 1)
+      fail($sformatf("%0d responses after the core reset, expected 1",
+                     scoreboard.responded - responded_before));
+  endtask
+
   // Core resets alone of 1 to 8 home edges at fabric clocks of 0.25, 0.5 and 1 of the home clock,
   // each while a response waits at the accelerator port and a request is presented to the
   // disabled port. The homes and the accelerator are reset with the core.
   task automatic test_core_reset_widths();
     real ratios[3] = '{0.25, 0.5, 1.0};
     cha_rc_rng rng = new(seed, 3);
-    logic [APB_DATA_W-1:0] status;
-    longint unsigned accepted_before;
-    longint unsigned responded_before;
     longint unsigned fab_edges;
     int unsigned round;
-    int unsigned waited;
-    bit opened;
 
     start(ratios[0]);
     round = 0;
@@ -1955,20 +2004,8 @@
       note($sformatf("fabric clock at %0.2f of the home clock", ratios[r]));
       for (int unsigned width = 1; width <= 8; width++) begin
         // Leave a response waiting and present a request to the disabled port
-        agent.ready_per_mille = 0;
-        send(ACC_LOAD, make_line(round % RC_HOMES, 5, 900 + round), 0, '1, 1);
-        waited = 0;
-        while (!u_acc_if.rsp_valid && (waited < 3000)) begin
-          @(posedge clk);
-          waited++;
-        end
-        if (!u_acc_if.rsp_valid) fail("no response waits at the accelerator port");
-        apb.write(RC_REG_FAB_CTRL, 0);
-        wait_fab_cycles(6);
-        send(ACC_LOAD, make_line((round + 1) % RC_HOMES, 5, 950 + round), 1, '1, 2);
-        wait_fab_cycles(8);
-        if (!(u_acc_if.req_valid && !u_acc_if.req_ready && u_acc_if.rsp_valid))
-          fail("no request presented to the disabled port beside the waiting response");
+        busy_port_for_core_reset(make_line(round % RC_HOMES, 5, 900 + round),
+                                 make_line((round + 1) % RC_HOMES, 5, 950 + round));
 
         // Reset the core for width home edges from a seeded point of the fabric clock
         wait_cycles(rng.range(0, 3));
@@ -1983,34 +2020,8 @@
                        fab_cycle - fab_edges));
         if (home_epoch != '0) fail("a home kept its epoch through the core reset");
 
-        // Check the state after the reset in its first cycle
-        scoreboard.fabric_reset();
-        foreach (ref_model.lines[line]) ref_model.reload_from_memory(line);
-        agent.ready_per_mille = 800;
-        @(posedge clk);
-        apb.expect_read(RC_REG_FAB_CTRL, 0, 32'h1, "FAB_CTRL after the core reset");
-        read_status(status);
-        if (status & STATUS_REQS)
-          fail($sformatf("FAB_STATUS 0x%08h: requests counted after the core reset", status));
-
-        // Keep the port closed until FAB_CTRL.ENABLE, then answer one new request
-        enable_homes();
-        accepted_before = scoreboard.accepted;
-        responded_before = scoreboard.responded;
-        send(ACC_LOAD, make_line(round % RC_HOMES, 5, 900 + round), 1, '1, 3);
-        opened = 0;
-        repeat (20) begin
-          @(posedge fab_clk);
-          opened |= u_acc_if.req_ready;
-        end
-        if (opened) fail("accelerator port open after the core reset without FAB_CTRL.ENABLE");
-        if (scoreboard.accepted != accepted_before)
-          fail("a request was taken before FAB_CTRL.ENABLE");
-        enable_port();
-        drain(3000, "request after the core reset");
-        if (scoreboard.responded - responded_before != 1)
-          fail($sformatf("%0d responses after the core reset, expected 1",
-                         scoreboard.responded - responded_before));
+        // Check the port from the first cycle after the reset
+        check_port_after_core_reset(make_line(round % RC_HOMES, 5, 900 + round), 20);
         round++;
       end
     end
@@ -2021,27 +2032,9 @@
   // both, nothing crosses during the reset, and the port stays closed until FAB_CTRL.ENABLE. A
   // pulse lasts one home cycle and can fall between two fabric edges.
   task automatic test_core_reset_alone(bit pulse);
-    logic [APB_DATA_W-1:0] status;
-    longint unsigned accepted_before;
-    longint unsigned responded_before;
     longint unsigned fab_edges;
-    int unsigned waited;
     start(pulse ? 0.25 : 0.5);
-    agent.ready_per_mille = 0;
-    send(ACC_LOAD, make_line(1 % RC_HOMES, 6, 700), 0, '1, 1);
-    waited = 0;
-    while (!u_acc_if.rsp_valid && (waited < 3000)) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (!u_acc_if.rsp_valid) fail("no response waits at the accelerator port");
-    apb.write(RC_REG_FAB_CTRL, 0);
-    wait_fab_cycles(6);
-    if (u_acc_if.req_ready) fail("accelerator port open after FAB_CTRL.ENABLE was cleared");
-    send(ACC_LOAD, make_line(2 % RC_HOMES, 6, 710), 1, '1, 2);
-    wait_fab_cycles(8);
-    if (!(u_acc_if.req_valid && !u_acc_if.req_ready && u_acc_if.rsp_valid))
-      fail("no request presented to the disabled port beside the waiting response");
+    busy_port_for_core_reset(make_line(1 % RC_HOMES, 6, 700), make_line(2 % RC_HOMES, 6, 710));
 
     note(pulse ? "core reset alone, one home cycle long" : "core reset alone");
     @(negedge clk);
@@ -2064,33 +2057,7 @@
       @(posedge clk);
       rst_n <= 1'b1;
     end
-    scoreboard.fabric_reset();
-    foreach (ref_model.lines[line]) ref_model.reload_from_memory(line);
-    agent.ready_per_mille = 800;
-    @(posedge clk);
-    apb.expect_read(RC_REG_FAB_CTRL, 0, 32'h1, "FAB_CTRL after the core reset");
-    read_status(status);
-    if (status & STATUS_REQS)
-      fail($sformatf("FAB_STATUS 0x%08h: requests counted after the core reset", status));
-
-    // Closed until software enables the port, with the homes enabled and a request waiting
-    enable_homes();
-    accepted_before = scoreboard.accepted;
-    responded_before = scoreboard.responded;
-    send(ACC_LOAD, make_line(1 % RC_HOMES, 6, 700), 1, '1, 3);
-    repeat (100) begin
-      @(posedge fab_clk);
-      if (u_acc_if.req_ready) begin
-        fail("accelerator port open after the core reset without FAB_CTRL.ENABLE");
-        break;
-      end
-    end
-    if (scoreboard.accepted != accepted_before) fail("a request was taken before FAB_CTRL.ENABLE");
-    enable_port();
-    drain(3000, "request after the core reset");
-    if (scoreboard.responded - responded_before != 1)
-      fail($sformatf("%0d responses after the core reset, expected 1",
-                     scoreboard.responded - responded_before));
+    check_port_after_core_reset(make_line(1 % RC_HOMES, 6, 700), 100);
   endtask
 
   task automatic run_test(string name);
