@@ -58,13 +58,16 @@ module cha_rc_regs_checker
   // Abort busy from the abort until the pipeline's busy level falls
   // The reference is a flop of its own, because a core reset one edge long leaves $past with the
   // inputs of the edge in reset, where the register itself was held at 0.
+  logic [RC_HOMES-1:0] abort_busy_next;
   logic [RC_HOMES-1:0] abort_busy_expected_q;
+
+  assign abort_busy_next = home_abort_i | pipe_regs_abort_busy_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_busy_expected_q <= '0;
     end else begin
-      abort_busy_expected_q <= home_abort_i | pipe_regs_abort_busy_i;
+      abort_busy_expected_q <= abort_busy_next;
     end
   end
 
@@ -72,7 +75,7 @@ module cha_rc_regs_checker
   assert property (abort_busy_q == abort_busy_expected_q);
 
   logic [RC_HOMES-1:0] abort_done;
-  assign abort_done = abort_busy_q & ~(home_abort_i | pipe_regs_abort_busy_i);
+  assign abort_done = abort_busy_q & ~abort_busy_next;
 
   a_abort_done_irq :
   assert property ((abort_done != '0) |=> ((irq_status_q[4+:RC_HOMES] & $past(

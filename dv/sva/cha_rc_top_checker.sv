@@ -87,7 +87,7 @@ module cha_rc_top_checker
   assign core_reset_recent = core_reset_fab_q[1];
 
   // Accelerator port: no transfer in reset, stable requests and responses
-  property p_stable_fab(logic valid, logic ready, logic [$bits(cha_rc_acc_req_t)-1:0] payload);
+  property p_stable_fab(valid, ready, payload);
     @(posedge fab_clk) disable iff (!fab_rst_n)
       valid && !ready |=> core_reset_recent || (valid && $stable(payload));
   endproperty
@@ -97,9 +97,7 @@ module cha_rc_top_checker
   else report("accelerator request dropped or changed before it was taken");
 
   a_acc_rsp_stable :
-  assert property (@(posedge fab_clk) disable iff (!fab_rst_n)
-                   acc_rsp_valid_o && !acc_rsp_ready_i |=> core_reset_recent
-                   || (acc_rsp_valid_o && $stable(acc_rsp_o)))
+  assert property (p_stable_fab(acc_rsp_valid_o, acc_rsp_ready_i, acc_rsp_o))
   else report("accelerator response dropped or changed before it was taken");
 
   a_acc_closed_in_reset :
