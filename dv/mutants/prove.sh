@@ -1,9 +1,25 @@
 #!/bin/bash
 # Proofs of deliberate test bugs: prove.sh [WORK_DIR] [ID...]
+# MUTANT_SET=rc takes the region cache's table and file list instead of the home's.
 set -u
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
-table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
+case ${MUTANT_SET:-home} in
+  home)
+    table=${MUTANT_TABLE:-$repo/dv/mutants/mutants.tsv}
+    top_list=$repo/rtl/cha_top.f
+    prefix=M
+    ;;
+  rc)
+    table=${MUTANT_TABLE:-$repo/dv/mutants/rc_mutants.tsv}
+    top_list=$repo/rtl/cha_rc_top.f
+    prefix=RC
+    ;;
+  *)
+    echo "prove: unknown set $MUTANT_SET"
+    exit 1
+    ;;
+esac
 proofs=$repo/dv/mutants/proofs
 work=${1:-$repo/build/mutants/proofs}
 shift || true
@@ -12,10 +28,10 @@ mkdir -p "$work"
 work=$(cd "$work" && pwd)
 
 # Every proof file names its fault (M19.eqy, M04_region_ctrl.sby); without arguments all of
-# them run
+# the set's run
 ids=("$@")
 if [ "${#ids[@]}" -eq 0 ]; then
-  mapfile -t ids < <(for config in "$proofs"/M*.eqy "$proofs"/M*.sby; do
+  mapfile -t ids < <(for config in "$proofs"/"$prefix"[0-9]*.eqy "$proofs"/"$prefix"[0-9]*.sby; do
     [ -f "$config" ] && basename "$config" | sed 's/[_.].*//'
   done | sort -u)
 fi
@@ -24,7 +40,7 @@ fi
 # one RAM size only, because every instance takes the ports of the first.
 file_list() {
   local rtl=$1 list=$2
-  sed "s#^rtl/#$rtl/#" "$repo/rtl/cha_top.f" > "$list.f"
+  sed "s#^rtl/#$rtl/#" "$top_list" > "$list.f"
   grep -v '/cha_ram_1r1w.sv$' "$list.f" > "$list-box.f"
   echo "$proofs/cha_ram_1r1w_box.sv" >> "$list-box.f"
 }
@@ -108,11 +124,17 @@ EOF
   file_list "$repo/rtl" "$dir/gold"
   file_list "$dir/rtl" "$dir/gate"
   fill_harnesses "$dir" "$old" "$new"
+  # The faulty file once more with its module renamed NAME_fault, so that a miter can elaborate
+  # the original and the faulty unit together and read the state of both
+  mkdir -p "$dir/fault"
+  sed -E 's/^module[[:space:]]+([A-Za-z0-9_]+)/module \1_fault/' "$dir/$file" \
+    > "$dir/fault/$(basename "$file")"
   for config in "${configs[@]}"; do
     name=$(basename "$config")
     sed -e "s#@GOLD_LIST@#$dir/gold.f#g" -e "s#@GATE_LIST@#$dir/gate.f#g" \
       -e "s#@GOLD_BOX_LIST@#$dir/gold-box.f#g" -e "s#@GATE_BOX_LIST@#$dir/gate-box.f#g" \
-      -e "s#@PROOFS@#$dir/proofs#g" "$config" > "$dir/$name"
+      -e "s#@PROOFS@#$dir/proofs#g" -e "s#@FAULT_FILE@#$dir/fault/$(basename "$file")#g" \
+      "$config" > "$dir/$name"
     echo "prove: $name running"
     case $name in
       *.eqy)
