@@ -228,14 +228,14 @@ formal: filelists
 formal-deep: filelists
 	@bash $(REPO)/formal/run.sh $(BUILD)/formal deep
 
-# Deliberate test bugs: the home's table, then the region cache's rows of the units whose own tests
-# pass. An empty RC_MUTANT_UNITS runs every row of the region cache's table.
-RC_MUTANT_UNITS ?= cha_rc_cdc cha_rc_pipe cha_rc_arrays cha_rc_miss cha_rc_wb cha_rc_home cha_rc_regs
+# Deliberate test bugs: every row of the home's table, then every row of the region cache's.
+# RC_MUTANT_UNITS keeps the region cache's rows of the units named, for a run by hand.
+RC_MUTANT_UNITS ?=
 
 mutants: filelists
 	@status=0; \
 	  bash $(REPO)/dv/mutants/run.sh $(BUILD)/mutants || status=1; \
-	  echo "mutants: region cache, units $(RC_MUTANT_UNITS)"; \
+	  echo "mutants: region cache$(if $(RC_MUTANT_UNITS), units $(RC_MUTANT_UNITS))"; \
 	  MUTANT_SET=rc MUTANT_UNITS="$(RC_MUTANT_UNITS)" bash $(REPO)/dv/mutants/run.sh $(BUILD)/mutants_rc \
 	    || status=1; \
 	  exit $$status

@@ -151,6 +151,8 @@ main() {
       printf '%s\t%s\n' "$label" "$rest"
     fi
   done > "$selected"
+  echo "mutants: $(basename "$table"), $(wc -l < "$selected") rows of" \
+    "$(cut -f1 "$selected" | sed 's/+.*//' | sort -u | wc -l) faults selected"
   if [ -n "$units" ]; then
     while IFS=$'\t' read -r label file rest; do
       if [ -n "$unit_list" ]; then
@@ -243,6 +245,13 @@ main() {
   done
   failed=$((survived - known - proved - waived + broken + timed_out + gone + baseline))
   echo "mutants: $proved survivors proved equivalent, $waived waived"
+
+  # At most two faults of a table may be waived
+  waived_rows=$(awk -F'\t' '$2 == "waived"' "$survivors" | wc -l)
+  if [ "$waived_rows" -gt 2 ]; then
+    echo "mutants: $waived_rows faults waived in $(basename "$survivors"), more than two"
+    failed=$((failed + 1))
+  fi
   echo "known issues: $known recorded survivors"
   echo "$killed passed, $failed failed"
   [ "$failed" -eq 0 ]
