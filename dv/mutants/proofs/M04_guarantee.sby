@@ -32,7 +32,7 @@ smtbmc yices
 
 [script]
 formal: read_slang -DCHA_FORMAL_SIZE -DANSWER_TAKEN_ONLY -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
-product: read_slang -DANSWER_TAKEN_ONLY -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
+product: read_slang --unroll-limit 100000 -DANSWER_TAKEN_ONLY -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
 open: read_slang -DCHA_FORMAL_SIZE -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
 reach: read_slang -DCHA_FORMAL_SIZE -DCOVER_REACH -F @GOLD_LIST@ @PROOFS@/cha_tracker_invariants.sv @PROOFS@/cha_m04_guarantee.sv --top cha_m04_guarantee
 prep -top cha_m04_guarantee
