@@ -259,7 +259,8 @@ module cha_rc29_pipe_miter
     assert (u_gold.u_pick.recall_turn_q == u_fault.u_pick.recall_turn_q);
   end
 
-  // Hold the line state and the miss table alike
+  // Hold the line state and the miss table alike. The list fits the formal size, where the fill
+  // buffer has no arbiter because there is one home.
   always_comb begin
     assert (u_gold.u_arrays.valid_q == u_fault.u_arrays.valid_q);
     assert (u_gold.u_arrays.dirty_q == u_fault.u_arrays.dirty_q);
@@ -418,7 +419,8 @@ module cha_rc29_pipe_miter
   end
 
 `ifdef COVER_KILL
-  // Reach the differing flags after reset and every place that reads them
+  // Reach the differing flags after reset and the places that read them. A victim in S3 with
+  // its kill flag set needs three fills, deeper than this task looks, and is not covered.
   always_comb begin
     cover (rst_n && !u_gold.s1_valid_q && (u_gold.s1_killed_q != u_fault.s1_killed_q));
     cover (rst_n && !u_gold.s2_valid_q && (u_gold.s2_killed_q != u_fault.s2_killed_q));
