@@ -5,23 +5,20 @@
 # in every cycle, and the harness also asserts every other register of the two copies equal and
 # the error flop equal after a setup phase out of reset, which makes the induction close. Task
 # guarded assumes the APB4 rule that every access phase follows a setup phase, both out of reset,
-# and must pass. Task open drops that rule and must fail. Task reach covers, under the rule,
-# accesses that read the error flop with and without an error, and one after a second reset.
+# and must pass. Task open drops that rule and must fail. RC21_reach.sby covers the accesses
+# that read the error flop.
 
 [tasks]
 guarded
 open
-reach
 
 [options]
 guarded: mode prove
-guarded: depth 2
+guarded: depth 3
 guarded: expect pass
 open: mode prove
-open: depth 2
+open: depth 3
 open: expect fail
-reach: mode cover
-reach: depth 8
 
 [engines]
 smtbmc bitwuzla
@@ -29,6 +26,5 @@ smtbmc bitwuzla
 [script]
 guarded: read_slang -DASSUME_APB -F @GOLD_LIST@ @FAULT_FILE@ @PROOFS@/cha_rc21_regs_miter.sv --top cha_rc21_regs_miter
 open: read_slang -F @GOLD_LIST@ @FAULT_FILE@ @PROOFS@/cha_rc21_regs_miter.sv --top cha_rc21_regs_miter
-reach: read_slang -DASSUME_APB -F @GOLD_LIST@ @FAULT_FILE@ @PROOFS@/cha_rc21_regs_miter.sv --top cha_rc21_regs_miter
 prep -top cha_rc21_regs_miter
 flatten
