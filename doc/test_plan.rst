@@ -1607,23 +1607,74 @@ then took requests that read memory. With the pool, requests may hold
 Deliberate test bugs
 --------------------
 
-``make mutants`` plants each of the 30 faults of ``dv/mutants/mutants.tsv`` in
-a copy of ``rtl/`` and runs the test named in its row. These faults are
-deliberate test bugs and are never applied to the RTL itself. The draw covers
-every unit folder: ingress 4 rows, tracker 6, snoop filter 4, snoop engine 5,
-memory interface 5, data buffer 2 and region control 4, with 15 rows in control
-logic and 15 in data paths. Rows whose lines are gone from the RTL are kept with
-their reason in ``dv/mutants/retired.tsv``, and the rows drawn in their place
-keep the split between control and data.
+``make mutants`` plants each fault of ``dv/mutants/mutants.tsv`` (the home) and
+of ``dv/mutants/rc_mutants.tsv`` (the region cache) in a copy of ``rtl/`` and
+runs the test named in its row. These faults are deliberate test bugs and are
+never applied to the RTL itself. Every row of both tables runs in continuous
+integration, and each run prints the rows and faults it selected and then the
+counts: faults killed, survivors proved equivalent, waived, and recorded as
+known issues. A row added later with the id of an earlier row plants the same
+fault and names another test for it, and the fault counts as killed if any of
+its rows kills it. A run fails on a fault that neither dies nor has an outcome in
+its survivors file, on a build error, a wall-clock time-out, a line that cannot
+be found, a failing baseline test, and on a survivors file with more than two
+waived faults.
+
+Each table keeps 30 faults. A row leaves only when its fault does not build or
+its line is gone from the RTL. It then moves, with its reason, to
+``dv/mutants/retired.tsv`` or ``dv/mutants/rc_retired.tsv``, and a later draw adds
+a row in its place with the same class. Rows are never rewritten: where edits move
+a line, the runner finds the same text nearest the recorded line. ``M34``,
+``M37`` and ``RC29`` have their text twice in their file, and the nearest one is
+the line they were drawn on (the collector's reset, the snoop take and the
+stage's reset).
+
+Home table
+~~~~~~~~~~
+
+The rows cover every unit folder: ingress 4, tracker 6, snoop filter 4,
+snoop engine 5, memory interface 5, data buffer 2 and region control 4, with 15
+rows in control logic and 15 in data paths. These rows were redrawn or changed
+after the first draw:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rows
+     - Change
+   * - ``M16``, ``M23``, ``M30``
+     - retired when the ingress's pending error record became one record lane
+       per source; ``M31``, ``M32`` and ``M33`` drawn in their place
+   * - ``M32``, ``M33``
+     - retired because they took the lines of ``M17`` and ``M18`` again, with
+       the same faults; ``M34`` and ``M35`` drawn in their place
+   * - ``M06``, ``M28``
+     - retired when the data buffer was split into separate memory and inbound
+       RAMs; ``M36`` and ``M37`` drawn in their place
+   * - ``M08``
+     - retired with the ingress's single inbound data register; ``M38`` drawn in
+       its place
+   * - ``M02``, ``M16``, ``M20``, ``M21``, ``M23``, ``M29``, ``M30``
+     - the test column was set in place to the test that catches the fault,
+       before rows were only added; no old or new text changed
+   * - ``M01``, ``M31``
+     - a second row names a test that catches the fault
+
+Of the retired rows only ``M06`` had survived its test (it was waived: the
+write-bank turn between requester and memory data could let one writer win
+several conflicts in a row). The split data buffer gives each writer its own
+RAM in every bank, so no line keeps a write turn and the fault has no line to
+come back on. The other retired rows had been killed. No row came back.
 
 A fault that survives its test is recorded in ``dv/mutants/survivors.tsv`` with
-its outcome. ``dv/mutants/prove.sh`` runs the proof files of a fault in
-``dv/mutants/proofs/``, each on a copy of ``rtl/`` with the fault planted. An
-``eqy`` file proves the unit with the fault equal to the unit without it. It
-leaves the changed register or net unmatched, so that it is carried inside the
-proof with the logic that reads it, and it passes only if every output and every
-other register of the unit matches. A proof of a reset value therefore shows that
-the register is written before anything reads it.
+its outcome and evidence. ``dv/mutants/prove.sh DIR ID`` runs the proof files
+of a fault in ``dv/mutants/proofs/``, each on a copy of ``rtl/`` with the fault
+planted. An ``eqy`` file proves the unit with the fault equal to the unit without
+it. It leaves the changed register or net unmatched, so that it is carried inside
+the proof with the logic that reads it, and it passes only if every output and
+every other register of the unit matches. A proof of a reset value therefore
+shows that the register is written before anything reads it.
 
 A fault that is harmless only because of what a neighbouring unit guarantees is
 proved with SymbiYosys files instead. The first runs the unit that reads the
@@ -1633,10 +1684,12 @@ proves the guarantee itself over the neighbouring units. Each file also has a
 task without its assumption, which is expected to fail and shows that the
 assumption is what the proof rests on.
 
-The proofs are not part of continuous integration, because an ``eqy`` proof
-takes 10 to 21 minutes on the shared machine. The ``M19`` proof file was also run once against a
-change that does alter behaviour (the timer's recall flag loaded with 1 at every
-restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
+The proofs are not part of continuous integration, because together they take
+about half an hour on the shared machine. All seven were run again on the
+current RTL, with the times given in ``dv/mutants/survivors.tsv``. The ``M19``
+proof file was also run once against a change that does alter behaviour (the
+timer's recall flag loaded with 1 at every restart), and ``eqy`` then failed 384
+partitions and ended with ``DONE (FAIL)``.
 
 .. list-table::
    :header-rows: 1
@@ -1646,15 +1699,14 @@ restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
      - Outcome
      - Evidence
    * - M04
-     - survives
+     - proved
      - ``M04_region_ctrl.sby`` proves region control unchanged by the fault at
        the product size, given that the tracker's busy bit covers every recall
        queued or outstanding. ``M04_guarantee.sby`` proves that guarantee at the
-       formal size only for requesters that answer a recall after taking it. A
-       region that answers a recall still queued at its port breaks it, because
-       the snoop engine takes that answer instead of dropping it as the interface
-       specification requires, so a test that reaches the difference fails on the
-       design too.
+       formal size for requesters that may answer any snoop or recall at any
+       time. Its product-size task ends with an induction counterexample to a
+       list invariant of the harness, so the guarantee is not proved at the
+       product size.
    * - M09
      - proved
      - ``M09_region_ctrl.sby`` proves region control unchanged by the fault at
@@ -1686,42 +1738,42 @@ restart), and ``eqy`` then failed 384 partitions and ended with ``DONE (FAIL)``.
        wait. ``M36_guarantee.sby`` proves that guarantee at the formal size
        across the snoop filter, the tracker and the ingress.
 
-Region cache mutants
---------------------
+Region cache table
+~~~~~~~~~~~~~~~~~~
 
-The region cache has its own table of 30 deliberate test bugs,
-``dv/mutants/rc_mutants.tsv`` (ids ``RC01`` onwards), drawn by the same script
-with ``MUTANT_SET=rc``. Its units and their files are listed in
+The region cache's 30 faults (ids ``RC01`` onwards) were drawn by the same
+script with ``MUTANT_SET=rc``. Its units and their files are listed in
 ``dv/mutants/rc_units.tsv`` together with the test first expected to catch a
 fault in each file. The draw takes 15 lines in control logic and 15 in data
-paths, round-robin over the units. The faults are planted in a copy of ``rtl/``
-only, and each row runs its test on the region cache testbench (``make rc-sim``)
-or on a unit testbench (``unit:NAME``). A row added later with the id of an
-earlier row names another test that catches the same fault.
-
-Use ``MUTANT_SET=rc bash dv/mutants/run.sh DIR [ID...]`` to run the table, and
-``MUTANT_UNITS`` to keep the rows of some units only. A unit's share runs in
-``make mutants`` once its own tests pass, and ``RC_MUTANT_UNITS`` in the
-``Makefile`` names those units. Every unit testbench of
-``dv/tests/rc_units.list`` and every test of ``dv/tests/rc_tests.list`` passes,
-so the shares of ``cha_rc_cdc``, ``cha_rc_pipe``, ``cha_rc_arrays``,
-``cha_rc_miss``, ``cha_rc_wb``, ``cha_rc_home`` and ``cha_rc_regs`` run in
-``make mutants``.
+paths, round-robin over the units. Each row runs its test on the region cache
+testbench (``make rc-sim``) or on a unit testbench (``unit:NAME``). Use
+``MUTANT_SET=rc bash dv/mutants/run.sh DIR [ID...]`` to run the table by hand, and
+``MUTANT_UNITS`` to keep the rows of some units only.
 
 ``RC03`` selected the RAM macro in ``cha_ram_1rw`` and did not build, so it was
-moved to ``dv/mutants/rc_retired.tsv`` and ``RC31`` was drawn in its place. The
-draw counts the lines of retired rows as taken, so a fault that does not build
-is not drawn again.
+moved to ``dv/mutants/rc_retired.tsv`` and ``RC31`` was drawn in its place.
+``RC28`` was retired when each crossing FIFO pointer became one Gray register,
+and ``RC32`` was drawn in its place. ``RC28`` had been killed while its line
+stood. Rows added later name the tests that catch ``RC10``, ``RC13`` (twice),
+``RC15``, ``RC24``, ``RC25`` and ``RC27``. No row was rewritten.
 
-The table below gives the verdicts of ``MUTANT_SET=rc MUTANT_JOBS=3 bash
-dv/mutants/run.sh`` on every row: 25 faults killed and 5 survivors. A survivor
-is recorded with its reason in ``dv/mutants/rc_survivors.tsv``.
-``dv/mutants/proofs/rc_prove.sh`` runs the ``eqy`` files ``rc_RC*.eqy`` in the
-same way as the home's proofs. None of them proves its fault yet. The proof of
-``RC19`` ends with three partitions unknown and that of ``RC04`` with 19, because
-the induction starts the unmatched flags of the two copies from different
-values in entries that are in use. The proofs of ``RC02`` and ``RC29`` have not
-been run to a result.
+The table below gives the verdicts of ``MUTANT_SET=rc bash dv/mutants/run.sh``
+on every row: 25 faults killed, 4 survivors proved equivalent and 1 waived.
+A survivor is recorded with its reason and evidence in
+``dv/mutants/rc_survivors.tsv``, and ``MUTANT_SET=rc bash dv/mutants/prove.sh DIR
+ID`` runs its proof files. The region cache's proofs are SymbiYosys miters that
+start from reset: the original and the faulty unit run side by side with every
+input shared and free, every output is compared in every cycle, and helper
+assertions, which hold every other register and RAM word of the two copies
+equal and the changed flag equal wherever it is read, let k-induction close.
+Registers and RAM words without a reset start equal in both copies, which stand
+for one chip. Each has a cover task that reaches the reads of the changed flag,
+and each was shown able to fail by planting a killed fault of the same unit
+under the fault's id from a scratch table. ``RC02`` is proved on the whole region
+cache in one step from every state in which the registers of the two flat
+netlists agree. ``RC21`` is proved harmless only under the APB4 rule that every
+access phase follows a setup phase seen out of reset, and is waived because a
+transfer cut by ``rst_n`` breaks that rule and its result is not specified.
 
 .. list-table::
    :header-rows: 1
@@ -1740,13 +1792,13 @@ been run to a result.
    * - RC02
      - ``cha_rc_pipe``
      - control
-     - survives
-     - none, the output drives nothing at the top level (``rc_RC02.eqy``)
+     - proved
+     - ``RC02_top.sby``, the output drives nothing at the top level
    * - RC04
      - ``cha_rc_miss``
      - control
-     - survives
-     - none, the flag is read only after it is loaded (``rc_RC04.eqy``)
+     - proved
+     - ``RC04_miss.sby``, the flag is read only after it is loaded
    * - RC05
      - ``cha_rc_wb``
      - control
@@ -1820,8 +1872,8 @@ been run to a result.
    * - RC19
      - ``cha_rc_wb``
      - data
-     - survives
-     - none, the flag is cleared at allocation (``rc_RC19.eqy``)
+     - proved
+     - ``RC19_wb.sby``, the flag is cleared at allocation
    * - RC20
      - ``cha_rc_home``
      - data
@@ -1830,8 +1882,8 @@ been run to a result.
    * - RC21
      - ``cha_rc_regs``
      - data
-     - survives
-     - none, only an APB access without a setup phase sees it
+     - waived
+     - none, only an APB access without a setup phase sees it (``RC21_regs.sby`` proves it harmless under that rule)
    * - RC22
      - ``cha_rc_cdc``
      - data
@@ -1870,8 +1922,8 @@ been run to a result.
    * - RC29
      - ``cha_rc_pipe``
      - data
-     - survives
-     - none, the flag is written in the first cycle after reset (``rc_RC29.eqy``)
+     - proved
+     - ``RC29_pipe.sby``, the flag is written in the first cycle after reset
    * - RC30
      - ``cha_rc_miss``
      - data
